@@ -1,0 +1,343 @@
+Shoreline-AE microarchitecture
+==============================
+
+The block is a fixed pipeline clocked at 440 MHz with eleven cycles per
+crossing. Nothing in the datapath stalls. Every unit works to the slot, and
+every latency in it is a fixed number of cycles, timed from the triplicated
+cycle and crossing-sequence counters of ``sl_timing``.
+
+.. code-block:: text
+
+    link_data x12 ──> sl_link_align ──> sl_unpack_norm ──> sl_mac_array ──> sl_frame_builder ──> out_data x6
+                            ^                  ^              ^      ^             ^               out_strobe
+                            |                  |              |      |             |
+    fcmd, bx_marker ──> sl_timing (counters, crossing history, commit sequencing)
+                                                              |      |
+                                                  sl_weight_store (512 x 72 SRAM, loader, repair, scrub)
+                                                                     |
+    scl, sda <──> sl_slow_ctrl (I2C target, TMR register file, counters)
+
+We harden the block selectively, after the method of the master's thesis
+on a radiation-tolerant CAN node for satellite sub-systems (Stellenbosch
+University, 2014), chapter 3, section Mitigation Schemes.
+Control registers are triplicated with voter feedback, buffer memories carry
+SEC-DED codes, and input pins are voted or filtered against transients. The
+weights are not triplicated. They sit in parity-checked rotating rings that
+are reloaded from a checked master copy in the weight SRAM.
+
+Conventions
+-----------
+
+- Every unit takes ``clk_i`` and ``rst_ni[2:0]``, the outputs of the three
+  reset synchronizers. Copy ``k`` of a triplicated register is reset by
+  ``rst_ni[k]``. A control flop that is not triplicated uses ``rst_ni[0]``.
+- A signal that crosses between units as three copies (type ``[2:0]`` or an
+  array of three) stays triplicated until the register it steers, where each
+  copy feeds its own copy of the register, or it is voted at the point of
+  use. No single flop feeds all three copies of a triplicated register.
+- Datapath payloads (``sl_aligned_t``, ``sl_feat_t``, ``sl_acc_t`` and the
+  context ``sl_ctx_t``) are single copies. A flip in them spoils at most one
+  frame.
+- ``tick_i[k].cyc`` is the crossing cycle (0 to 10), ``tick_i[k].seq`` the
+  crossing sequence number and ``tick_i[k].run`` is high once slots run.
+  The MAC cycle is ``(cyc - 7) mod 11``.
+- Events are one-cycle pulses on ``evt_o``, a ``sl_evt_t`` in which each
+  unit drives only its own bits and leaves the rest zero. ``sl_top`` ORs the
+  vectors.
+
+Building blocks
+---------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Ports
+     - Behaviour
+   * - ``sl_tmr_reg #(WIDTH, RESET_VALUE)``
+     - ``clk_i``, ``rst_ni[2:0]``, ``d_i[2:0][WIDTH-1:0]``,
+       ``q_o[WIDTH-1:0]``, ``copies_o[2:0][WIDTH-1:0]``, ``mismatch_o``
+     - Three copies, copy ``k`` loads ``d_i[k]`` every cycle and resets
+       with ``rst_ni[k]``. ``q_o`` is the bitwise majority, ``mismatch_o``
+       is high when the copies differ. Voter feedback is the caller's next
+       state computed from ``q_o`` and driven to all three ``d_i``.
+   * - ``sl_voter #(WIDTH)``
+     - ``in_i[2:0][WIDTH-1:0]``, ``out_o``, ``mismatch_o``
+     - Bitwise majority of three copies.
+   * - ``sl_secded_enc #(DATA_W)``
+     - ``data_i``, ``code_o[CODE_W-1:0]``
+     - Extended Hamming code, ``CODE_W = DATA_W + sl_ecc_bits(DATA_W)``.
+   * - ``sl_secded_dec #(DATA_W)``
+     - ``code_i``, ``data_o``, ``single_o``, ``double_o``
+     - Corrects one error, flags two.
+   * - ``sl_ram_flop #(WORDS, WIDTH, NUM_READ)``
+     - ``clk_i``, ``we_i``, ``waddr_i``, ``wdata_i``,
+       ``raddr_i[NUM_READ]``, ``rdata_o[NUM_READ]``
+     - Flop array of at most 4,096 bits, not reset. Read data is registered
+       and appears the cycle after the address. A read of the address
+       written in the same cycle returns the old word.
+   * - ``sl_sram_weight``
+     - ``clk_i``, ``ce_i``, ``we_i``, ``addr_i[8:0]``, ``wdata_i[71:0]``,
+       ``rdata_o[71:0]``
+     - The 512 x 72 weight SRAM, one port, read data the cycle after the
+       address. Built from two ``fakeram_256x64`` macros (data, one per
+       bank) and one ``fakeram_512x8`` macro (check bits).
+   * - ``sl_rst_gen``
+     - ``clk_i``, ``rst_ni``, ``rst_no[2:0]``
+     - Three two-flop synchronizers, asynchronous assertion and
+       synchronous release.
+   * - ``sl_sync #(WIDTH)``
+     - ``clk_i``, ``rst_ni``, ``d_i``, ``q_o``
+     - Two-flop synchronizer for asynchronous pins.
+
+Triplicated flops carry a ``keep`` attribute so that synthesis does not
+merge the copies, and the three reset synchronizers are kept apart the same
+way.
+
+Unit boundaries
+---------------
+
+Times are given from the aligned read of a frame, in cycle 0 of crossing
+``r``. ``r+1 c6`` means cycle 6 of crossing ``r + 1``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Point
+     - Time
+     - Budget
+   * - Alignment buffers read, ECC, stamp check
+     - ``r c0`` to ``r c2``
+     - 3 cycles
+   * - ``aligned`` valid (``sl_aligned_t``), held 11 cycles
+     - from ``r c3``
+     -
+   * - Decode, carry-save sum, leading one, reciprocal, 4 feature cycles
+     - ``r c3`` to ``r+1 c5``
+     - 14 cycles
+   * - ``features`` valid (``sl_feat_t``), held 11 cycles
+     - from ``r+1 c6``
+     -
+   * - Convolution, MAC cycles 0 to 3 of slot ``M(r+1)``
+     - ``r+1 c7`` to ``r+1 c10``
+     -
+   * - Dense layer, MAC cycles 4 to 10 of slot ``M(r+2)``
+     - ``r+3 c0`` to ``r+3 c6``
+     -
+   * - ``acc`` valid (``sl_acc_t``), held 11 cycles
+     - from ``r+4 c0``
+     - 28 cycles from features
+   * - Requantize, L1, threshold, CRC, ECC, delay-line write
+     - ``r+4 c0`` to ``r+4 c8``
+     - 9 cycles
+   * - Delay-line read, correct, output register
+     - ``x-1 c9`` to ``x c0``
+     - 2 cycles
+
+MAC slot ``M(x)`` runs from ``x c7`` to ``x+1 c6``. It computes the
+convolution of the frame read in ``x - 1`` and the dense layer of the frame
+read in ``x - 2``. The activation buffer is a ping-pong pair because the
+convolution of one frame writes while the dense layer of the previous frame
+still reads.
+
+sl_timing
+~~~~~~~~~
+
+Inputs: ``fcmd_i``, ``bx_marker_i``, ``tcfg_shadow_i`` (``sl_tcfg_t``
+from the register file), ``commit_req_i[2:0]`` (one-cycle pulse per copy,
+already validated), ``store_sts_i`` (``sl_store_sts_t``),
+``pointuse_done_i``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Output
+     - Type
+     - Timing
+   * - ``tick_o``
+     - ``sl_tick_t [2:0]``
+     - every cycle
+   * - ``tcfg_o``
+     - ``sl_tcfg_t [2:0]``
+     - active ``L``, ``A``, ``N``; change in cycle 0 of a boundary crossing
+   * - ``rd_seq_o``
+     - ``[2:0][SeqW-1:0]``
+     - ``seq - A``, sender crossing read in this crossing
+   * - ``rd_xrec_o``
+     - ``sl_xrec_t``
+     - record of ``rd_seq``, corrected, valid from ``c2`` of the crossing
+   * - ``sync_hist_o``
+     - ``[2:0][15:0]``
+     - bit ``i`` is the ``sync`` flag of crossing ``seq - i``
+   * - ``link_reset_o``
+     - ``[2:0]``
+     - pulse in ``c0`` of the crossing after a LINK_RESET
+   * - ``slot_o``
+     - ``[2:0]`` of ``sl_slot_e``
+     - state of slot ``M(x)``, valid through crossing ``x``
+   * - ``cfg_switch_o``
+     - ``[2:0]``
+     - pulse in ``c0`` of ``x_0``
+   * - ``wr_seq_o``
+     - ``[2:0][SeqW-1:0]``
+     - sender crossing of the frame written to the delay line in this
+       crossing, ``rd_seq`` of four crossings before
+   * - ``out_seq_o``
+     - ``[2:0][SeqW-1:0]``
+     - sender crossing to send in the next crossing, ``seq + 1 - L``,
+       valid from ``c8``
+   * - ``out_xrec_o``
+     - ``sl_xrec_t``
+     - record of ``out_seq``, corrected, valid from ``c9``
+   * - ``out_warm_o``
+     - ``[2:0]``
+     - the next output crossing is in the warm-up
+   * - ``store_cmd_o``
+     - ``sl_store_cmd_t``
+     - commit commands to the weight store
+   * - ``commit_o``
+     - ``sl_commit_e``
+     - voted commit state, for the register file
+   * - ``pending_o``
+     - ``[2:0]``
+     - a commit is pending
+   * - ``commit_err_o``
+     - ``[1:0]``
+     - pulses: [0] shadow check failed, [1] loader failed
+   * - ``loaded_o``, ``set_id_o``, ``running_o``
+     - 1 each
+     - voted status
+   * - ``bx_o``, ``orbit_o``
+     - ``BxW``, ``OrbitW``
+     - voted counters
+   * - ``evt_o``
+     - ``sl_evt_t``
+     - timing, fast-command, orbit, history and marker events
+
+The crossing history is a 16-entry SEC-DED flop array of ``sl_xrec_t``
+written in ``c0`` of every crossing at ``seq mod 16``. It has two read
+ports, one for ``rd_seq`` and one for ``out_seq``.
+
+sl_link_align
+~~~~~~~~~~~~~
+
+Inputs: ``link_data_i``, ``link_valid_i``, ``tick_i``, ``tcfg_i``,
+``rd_seq_i``, ``rd_xrec_i``, ``sync_hist_i``, ``link_reset_i``,
+``lane_enable_i[11:0]`` (voted register), ``lane_realign_i[11:0]``
+(one-cycle pulses). Outputs: ``aligned_o`` (``sl_aligned_t``, context
+fields ``tag``, ``sync``, ``orbit_err``, ``lane_down``, ``lane_err`` set and
+the others zero), ``lane_status_o[11:0]`` (``sl_lane_status_t``),
+``evt_o``.
+
+Each lane has a 16 x 44 flop buffer. An entry is ``{valid, stamp[3:0],
+word[31:0]}`` under a (44,37) SEC-DED code, which is the (39,32) code
+extended over the stamp and valid bit so that a flip in them is corrected
+too. The write address is ``(seq - D) mod 16`` and the stamp is bits 7:4 of
+``seq - D``. Lock state, candidate, ``D``, rotation, locked cycle, miss
+counts and the crossing of the locking SYNC are triplicated per lane.
+
+sl_unpack_norm
+~~~~~~~~~~~~~~
+
+Inputs: ``aligned_i``, ``tick_i``, ``fcfg_i`` (shadow), ``cfg_switch_i``.
+Outputs: ``features_o`` (``sl_feat_t``, context adds ``zero_sum``,
+``saturated``, ``energy``), ``evt_o``. The normalizer keeps its own
+triplicated active ``NORM_SCALE``. It uses twelve 22 x 9 multipliers over
+four cycles, one row of every tile per cycle. The reciprocal table is a
+constant table generated by ``rtl/gen/gen_recip.py``.
+
+sl_mac_array
+~~~~~~~~~~~~
+
+Inputs: ``features_i``, ``tick_i``, ``slot_i``, ``cfg_switch_i``, ``fcfg_i``
+(shadow), ``wbus_i`` (``sl_wbus_t``). Outputs: ``acc_o`` (``sl_acc_t``,
+context adds ``weight_err`` and the merged ``slot``), ``repair_o``
+(``sl_repair_t``), ``evt_o``. It keeps triplicated active copies of the
+convolution biases and shift.
+
+Each lane's ring rotates every cycle, so its head holds the word of the
+current MAC cycle. When ``wbus_i`` is valid (majority of its three copies)
+and its group (majority) is the lane's group ``n div 10``, the bus word
+replaces the head for the multiply and is written at the tail. The ring
+word is ``{parity, weight[5:0]}`` with even parity over all seven bits. A
+head word that fails parity is still used, marks the frame it feeds with
+``weight_err``, and names its group on ``repair_o`` in the cycle after that
+MAC cycle. The merged ``slot`` in the context of ``acc_o`` is
+``SlotUnloaded`` if either slot of the frame was unloaded, else
+``SlotReload`` if either was a reload slot, else the set.
+
+sl_weight_store
+~~~~~~~~~~~~~~~
+
+Inputs: ``tick_i``, ``repair_i``, ``store_cmd_i``, ``wreq_i``
+(``sl_wreq_t``). Outputs: ``wbus_o``, ``store_sts_o``, ``wrsp_o``
+(``sl_wrsp_t``), ``evt_o``.
+
+The word for MAC cycle ``m`` and group ``q`` is on ``wbus_o`` during MAC
+cycle ``m``, with parity generated from the decoder output before any
+register. Bus valid, group and the SRAM address are triplicated. After
+``store_cmd_i.swap`` the active bank toggles and the loader delivers all
+253 words, one per cycle, each at its own MAC cycle, starting with slot
+``M(x_w)``, then copies the new active bank to the shadow bank. A repair
+requested in MAC cycle ``m`` is read from the active bank and delivered in
+MAC cycle ``m`` of the next slot.
+
+sl_frame_builder
+~~~~~~~~~~~~~~~~
+
+Inputs: ``acc_i``, ``tick_i``, ``tcfg_i``, ``wr_seq_i``, ``out_seq_i``,
+``out_xrec_i``, ``out_warm_i``, ``cfg_switch_i``, ``fcfg_i`` (shadow).
+Outputs: ``out_data_o``, ``out_strobe_o``, ``pointuse_done_o`` (pulse when
+the frame read in ``x_0`` has been written to the delay line), ``evt_o``.
+
+It keeps triplicated active copies of the dense biases, dense shift,
+latent reference and threshold. The delay line is a 16 x 206 flop array of
+``{valid, stamp[3:0], frame[191:0]}`` under a (206,197) SEC-DED code,
+addressed by ``wr_seq mod 16`` for writes and ``out_seq mod 16`` for reads.
+The last sender crossing sent is triplicated.
+
+sl_slow_ctrl
+~~~~~~~~~~~~
+
+Inputs: ``scl_i``, ``sda_i``, ``i2c_addr_i``, ``evt_i`` (OR of every
+unit's events), ``lane_status_i``, ``commit_i``, ``pending_i``,
+``commit_err_i``, ``loaded_i``, ``set_id_i``, ``running_i``, ``bx_i``,
+``orbit_i``, ``tcfg_i`` (active), ``store_sts_i``, ``wrsp_i``.
+Outputs: ``sda_oe_o``, ``fcfg_o`` (voted shadow), ``tcfg_shadow_o``,
+``commit_req_o[2:0]``, ``lane_enable_o``, ``lane_realign_o``, ``wreq_o``,
+``evt_o``.
+
+The I2C target has triplicated state, shift and address registers. The
+register file, counters and error flags are triplicated with voter
+feedback. The register request and response, and the weight window request
+and response, are the type parameters ``reg_req_t``, ``reg_rsp_t``,
+``wreq_t`` and ``wrsp_t``.
+
+Hardening map
+-------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Protection
+     - Effect of one flip
+   * - Counters, FSMs, pointers, lock state, bank select, commit state,
+       register file, active configuration copies, I2C target
+     - TMR with voter feedback
+     - corrected next cycle, no frame affected
+   * - Alignment buffers, delay line, crossing history
+     - SEC-DED per word, with stamp
+     - corrected on read, no frame affected
+   * - Weight SRAM
+     - (72,64) SEC-DED, scrubbed
+     - corrected on read and by the scrubber
+   * - Weight rings
+     - parity, reload from the SRAM
+     - at most one frame spoiled, and it is flagged
+   * - Pipeline, operand and product registers, context
+     - none
+     - at most one frame spoiled
+   * - Fast-command, link and I2C pins
+     - three-sample vote, spike filter
+     - a single transient has no effect

@@ -1,0 +1,120 @@
+// Self-checking test of the SEC-DED codec, the voter and the triplicated register.
+`timescale 1ns / 1ps
+module tb_sl_prim;
+
+  localparam int unsigned Widths[4] = '{14, 37, 64, 197};
+
+  int errors = 0;
+
+  // SEC-DED
+  for (genvar w = 0; w < 4; w++) begin : g_codec
+    localparam int unsigned DataW = Widths[w];
+    localparam int unsigned CodeW = DataW + sl_pkg::sl_ecc_bits(DataW);
+
+    logic [DataW-1:0] data;
+    logic [CodeW-1:0] code;
+    logic [CodeW-1:0] flipped;
+    logic [DataW-1:0] data_out;
+    logic single, double;
+
+    sl_secded_enc #(.DATA_W(DataW)) u_enc (
+        .data_i(data),
+        .code_o(code)
+    );
+    sl_secded_dec #(.DATA_W(DataW)) u_dec (
+        .code_i  (flipped),
+        .data_o  (data_out),
+        .single_o(single),
+        .double_o(double)
+    );
+
+    initial begin
+      int bit_a, bit_b;
+      for (int trial = 0; trial < 3000; trial++) begin
+        for (int b = 0; b < DataW; b++) data[b] = 1'($urandom());
+        #1;
+        flipped = code;
+        #1;
+        if (data_out !== data || single || double) begin
+          $display("FAIL clean w=%0d", DataW);
+          errors++;
+        end
+        bit_a = $urandom_range(CodeW - 1);
+        flipped[bit_a] = ~flipped[bit_a];
+        #1;
+        if (data_out !== data || !single || double) begin
+          $display("FAIL single w=%0d bit %0d", DataW, bit_a);
+          errors++;
+        end
+        do bit_b = $urandom_range(CodeW - 1); while (bit_b == bit_a);
+        flipped[bit_b] = ~flipped[bit_b];
+        #1;
+        if (!double || single) begin
+          $display("FAIL double w=%0d bits %0d %0d", DataW, bit_a, bit_b);
+          errors++;
+        end
+      end
+    end
+  end
+
+  // TRIPLICATED REGISTER
+  logic clk = 0;
+  logic [2:0] rst_n = '0;
+  logic [7:0] next;
+  logic [2:0][7:0] d;
+  logic [7:0] q;
+  logic [2:0][7:0] copies;
+  logic mismatch;
+
+  always #1 clk = ~clk;
+
+  sl_tmr_reg #(
+      .WIDTH(8),
+      .RESET_VALUE(8'h5A)
+  ) u_tmr (
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .d_i(d),
+      .q_o(q),
+      .copies_o(copies),
+      .mismatch_o(mismatch)
+  );
+
+  logic [7:0] upset = '0;
+
+  assign next = q + 8'd1;
+  assign d = {next, next ^ upset, next};
+
+  initial begin
+    logic [7:0] expected;
+    #20;
+    if (q !== 8'h5A) begin
+      $display("FAIL tmr reset value %h", q);
+      errors++;
+    end
+    rst_n = '1;
+    repeat (5) @(posedge clk);
+    #0.1;
+    expected = q;
+    upset = 8'hFF;
+    @(posedge clk);
+    #0.1;
+    upset = 8'h00;
+    expected = expected + 8'd1;
+    if (q !== expected || !mismatch) begin
+      $display("FAIL tmr vote under a flip %h %h %b %h", q, expected, mismatch, copies);
+      errors++;
+    end
+    @(posedge clk);
+    #0.1;
+    if (mismatch || q !== expected + 8'd1) begin
+      $display("FAIL tmr not repaired after one cycle");
+      errors++;
+    end
+    #100;
+    if (errors == 0) $display("tb_sl_prim: PASS");
+    else $display("tb_sl_prim: FAIL (%0d errors)", errors);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,58 @@
+// Extended Hamming SEC-DED encoder.
+module sl_secded_enc #(
+    parameter int unsigned DATA_W = 32,
+    localparam int unsigned CODE_W = DATA_W + sl_pkg::sl_ecc_bits(DATA_W)
+) (
+    input  logic [DATA_W-1:0] data_i,
+    output logic [CODE_W-1:0] code_o
+);
+
+  localparam int unsigned HammingBits = sl_pkg::sl_ecc_bits(DATA_W) - 1;
+  localparam int unsigned HammingW = CODE_W - 1;
+
+  // Position (1-based) of data bit j among the non-power-of-two positions
+  function automatic int unsigned data_pos(input int unsigned j);
+    int unsigned pos;
+    int unsigned seen;
+    pos  = 0;
+    seen = 0;
+    for (int unsigned p = 1; p <= HammingW; p++) begin
+      if ((p & (p - 1)) != 0) begin
+        if (seen == j) pos = p;
+        seen++;
+      end
+    end
+    return pos;
+  endfunction
+
+  // Positions covered by check bit i
+  function automatic logic [HammingW-1:0] check_mask(input int unsigned i);
+    logic [HammingW-1:0] mask;
+    for (int unsigned p = 1; p <= HammingW; p++) begin
+      mask[p-1] = ((p >> i) & 1) == 1;
+    end
+    return mask;
+  endfunction
+
+  logic [HammingW-1:0] placed;
+  logic [HammingW-1:0] hamming;
+
+  // PLACE DATA
+  always_comb begin
+    placed = '0;
+    for (int unsigned j = 0; j < DATA_W; j++) begin
+      placed[data_pos(j)-1] = data_i[j];
+    end
+  end
+
+  // CHECK BITS
+  always_comb begin
+    hamming = placed;
+    for (int unsigned i = 0; i < HammingBits; i++) begin
+      hamming[(1<<i)-1] = ^(placed & check_mask(i));
+    end
+  end
+
+  assign code_o = {^hamming, hamming};
+
+endmodule
