@@ -442,8 +442,10 @@ In cycle 9 of crossing ``x - 1`` the output stage reads the delay-line
 entry of sender crossing ``s = x - L``, with ``L`` as active then, and in
 cycle 0 of crossing ``x`` it presents the frame and pulses ``out_strobe``.
 
-- For the first 32 crossings after the first slot the frame is an empty
-  ``STAMP`` frame with tag 0 (warm-up).
+- Counting the first slot as crossing 0, the first frame leaves in cycle
+  0 of crossing 1, and ``out_strobe`` fires in cycle 0 of every crossing
+  from then on. The frames of output crossings 1 to 32 are empty ``STAMP``
+  frames with tag 0 (warm-up).
 - If ``s`` is not later than the last crossing sent (``L`` grew), the frame
   is an empty ``STAMP`` frame. Nothing is sent twice.
 - If ``s`` skips crossings after the last one sent (``L`` shrank), one
