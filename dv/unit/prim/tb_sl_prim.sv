@@ -85,6 +85,30 @@ module tb_sl_prim;
   assign next = q + 8'd1;
   assign d = {next, next ^ upset, next};
 
+  // PROOF HARNESS UNDER RANDOM UPSETS
+  logic [3:0] fv_next;
+  logic [1:0] fv_victim;
+  logic [3:0] fv_flip;
+  logic fv_flipped_q = 1'b0;
+
+  sl_tmr_reg_fv #(
+      .WIDTH(4)
+  ) u_fv (
+      .clk_i(clk),
+      .rst_ni(rst_n[0]),
+      .next_i(fv_next),
+      .victim_i(fv_victim),
+      .flip_i(fv_flip)
+  );
+
+  always @(negedge clk) begin
+    fv_next = 4'($urandom());
+    fv_victim = 2'($urandom_range(2));
+    fv_flip = (!fv_flipped_q && $urandom_range(3) == 0) ? 4'($urandom()) : 4'd0;
+  end
+
+  always @(posedge clk) fv_flipped_q <= (fv_flip != 0);
+
   initial begin
     logic [7:0] expected;
     #20;
