@@ -13,14 +13,9 @@ module sl_secded_enc #(
   // Position (1-based) of data bit j among the non-power-of-two positions
   function automatic int unsigned data_pos(input int unsigned j);
     int unsigned pos;
-    int unsigned seen;
-    pos  = 0;
-    seen = 0;
-    for (int unsigned p = 1; p <= HammingW; p++) begin
-      if ((p & (p - 1)) != 0) begin
-        if (seen == j) pos = p;
-        seen++;
-      end
+    pos = j + 1;
+    for (int unsigned i = 0; i < 16; i++) begin
+      if ((1 << i) <= pos) pos++;
     end
     return pos;
   endfunction

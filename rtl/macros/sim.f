@@ -1,0 +1,2 @@
+rtl/macros/fakeram_256x64.sv
+rtl/macros/fakeram_512x8.sv
