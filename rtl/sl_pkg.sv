@@ -319,6 +319,47 @@ package sl_pkg;
     CommitCopy
   } sl_commit_e;
 
+  // OUTPUT FRAME AND DELAY-LINE ENTRY
+  localparam int unsigned CrcW = 8;
+
+  typedef struct packed {
+    logic [BxW-1:0] tag;
+    logic [StatusW-1:0] status;
+    logic anomaly;
+    logic [NumLatent-1:0][LatentW-1:0] latent;  // code g at index NumLatent-1-g
+    logic [EnergyW-1:0] energy;
+    logic [CrcW-1:0] crc;
+  } sl_frame_t;
+
+  typedef struct packed {
+    logic valid;
+    logic [StampW-1:0] stamp;   // bits 7:4 of the sender crossing
+    sl_frame_t frame;
+  } sl_dline_entry_t;
+
+  // SLOW CONTROL
+  // Used by the slow-control unit only.
+  /* verilator lint_off UNUSEDPARAM */
+  localparam int unsigned CounterW = 16;            // upset counter width
+  localparam int unsigned I2cFilterCycles = 24;     // spike filter, 54.5 ns
+  localparam logic [3:0] I2cAddrHigh = 4'b0110;     // upper target address bits
+  /* verilator lint_on UNUSEDPARAM */
+
+  // WEIGHT STORE PORT OPERATIONS
+  typedef enum logic [3:0] {
+    StoreOpNone,
+    StoreOpInit,
+    StoreOpLoad,
+    StoreOpRepair,
+    StoreOpCheck,
+    StoreOpCopyRead,
+    StoreOpCopyWrite,
+    StoreOpWinRead,
+    StoreOpWinWrite,
+    StoreOpScrubRead,
+    StoreOpScrubWrite
+  } sl_store_op_e;
+
   // FUNCTIONS
 
   // Check bits of an extended Hamming SEC-DED code over k data bits
