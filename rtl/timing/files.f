@@ -1,0 +1,5 @@
+rtl/timing/sl_fcmd_decode.sv
+rtl/timing/sl_slot_count.sv
+rtl/timing/sl_xing_hist.sv
+rtl/timing/sl_commit_seq.sv
+rtl/sl_timing.sv

@@ -1,0 +1,255 @@
+// Slot phase search, crossing counters and per-crossing timing history.
+module sl_slot_count
+  import sl_pkg::*;
+#(
+    parameter sl_cfg_t CFG = SL_CFG,
+    localparam int unsigned AgeMax = (CFG.warmup > CFG.hist_depth) ? CFG.warmup : CFG.hist_depth,
+    localparam int unsigned AgeW = $clog2(AgeMax + 1)
+) (
+    input logic clk_i,
+    input logic [2:0] rst_ni,
+    input logic bx_marker_i,
+    input sl_cmd_e cmd_i,  // decoded in cycle 7
+    input logic [BxW-1:0] orbit_len_i,  // active N
+    input logic [AlignW-1:0] align_i,  // active A
+    output sl_tick_t [2:0] tick_o,
+    output logic [CycleW-1:0] cyc_o,
+    output logic run_o,
+    output logic [SeqW-1:0] seq_o,
+    output logic [BxW-1:0] bx_o,
+    output logic [OrbitW-1:0] orbit_o,
+    output logic boundary_o,  // last cycle of a running crossing
+    output logic [BxW-1:0] bx_next_o,
+    output logic orbit_error_o,  // ORBIT_START off BX N-1, at a boundary
+    output logic hist_we_o,
+    output sl_xrec_t xrec_o,  // record of the current crossing
+    output logic [AgeW-1:0] age_o,  // crossings since the first slot
+    output logic [2:0][SeqW-1:0] wr_seq_o,
+    output logic [2:0][CFG.hist_depth-1:0] sync_hist_o,
+    output logic [2:0] link_reset_o,
+    output logic [2:0] out_warm_o,
+    output logic phase_error_o,
+    output logic mismatch_o
+);
+
+  localparam logic [CycleW-1:0] LastCyc = CycleW'(CFG.slot_cycles - 1);
+  localparam int unsigned HistDepth = CFG.hist_depth;
+  // A frame read in crossing r reaches the delay line in crossing r + P - 1.
+  localparam int unsigned WrDelay = CFG.pipe_depth - 1;
+
+  typedef struct packed {
+    logic              run;
+    logic              armed;  // a marker was seen exactly cyc cycles ago
+    logic [CycleW-1:0] cyc;
+  } phase_t;
+
+  typedef struct packed {
+    logic [SeqW-1:0] seq;
+    logic [BxW-1:0] bx;
+    logic [OrbitW-1:0] orbit;
+    logic orbit_err;
+    sl_cmd_e cmd;
+  } xing_t;
+
+  typedef struct packed {
+    logic [HistDepth-1:0] sync_hist;
+    logic [WrDelay-1:0][SeqW-1:0] rd_hist;  // [0] is the previous crossing
+    logic [AgeW-1:0] age;
+  } past_t;
+
+  logic [2:0][$bits(phase_t)-1:0] phase_copies;
+  logic [2:0][$bits(xing_t)-1:0] xing_copies;
+  logic [2:0][$bits(past_t)-1:0] past_copies;
+  phase_t phase_q;
+  phase_t phase_d;
+  logic phase_mismatch;
+  xing_t xing_q;
+  xing_t xing_d;
+  logic xing_mismatch;
+  past_t past_q;
+  past_t past_d;
+  logic past_mismatch;
+  logic link_reset_d;
+  logic link_reset_q;
+  logic link_reset_mismatch;
+
+  logic first_slot;
+  logic boundary;
+  logic [BxW-1:0] bx_last;
+  logic orbit_start;
+  logic orbit_wrap;
+  logic [BxW-1:0] bx_next;
+  logic [SeqW-1:0] rd_seq;
+
+  // SLOT PHASE
+  // Before the first slot the cycle counter restarts on every marker, so a
+  // marker that finds it back at 0 with armed set is exactly 11 cycles late.
+  assign first_slot = !phase_q.run && phase_q.armed && phase_q.cyc == '0 && bx_marker_i;
+  assign boundary   = phase_q.run && phase_q.cyc >= LastCyc;
+
+  always_comb begin
+    phase_d = phase_q;
+    phase_d.cyc = (phase_q.cyc >= LastCyc) ? '0 : phase_q.cyc + 1'b1;
+    if (!phase_q.run) begin
+      if (bx_marker_i) begin
+        phase_d.cyc   = CycleW'(1);
+        phase_d.armed = 1'b1;
+        phase_d.run   = first_slot;
+      end else if (phase_q.cyc == '0) begin
+        phase_d.armed = 1'b0;
+      end
+    end
+  end
+
+  sl_tmr_reg #(
+      .WIDTH($bits(phase_t))
+  ) u_phase (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .d_i       ('{default: phase_d}),
+      .q_o       (phase_q),
+      .copies_o  (phase_copies),
+      .mismatch_o(phase_mismatch)
+  );
+
+  assign phase_error_o = phase_q.run && bx_marker_i && phase_q.cyc != '0;
+
+  // CROSSING COUNTERS
+  assign bx_last = orbit_len_i - 1'b1;
+  assign orbit_start = xing_q.cmd == CmdOrbitStart;
+  assign orbit_wrap = orbit_start || xing_q.bx >= bx_last;
+  assign bx_next = orbit_wrap ? '0 : xing_q.bx + 1'b1;
+
+  always_comb begin
+    xing_d = xing_q;
+    if (!phase_q.run) begin
+      xing_d = '0;
+    end else begin
+      if (phase_q.cyc == CycFcmdDecode) begin
+        xing_d.cmd = cmd_i;
+      end
+      if (boundary) begin
+        xing_d.seq = xing_q.seq + 1'b1;
+        xing_d.bx = bx_next;
+        xing_d.orbit_err = orbit_start && xing_q.bx != bx_last;
+        if (xing_q.cmd == CmdCounterReset) begin
+          xing_d.orbit = '0;
+        end else if (orbit_wrap) begin
+          xing_d.orbit = xing_q.orbit + 1'b1;
+        end
+      end
+    end
+  end
+
+  sl_tmr_reg #(
+      .WIDTH($bits(xing_t))
+  ) u_xing (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .d_i       ('{default: xing_d}),
+      .q_o       (xing_q),
+      .copies_o  (xing_copies),
+      .mismatch_o(xing_mismatch)
+  );
+
+  // SYNC, READ AND AGE HISTORY
+  assign rd_seq = xing_q.seq - SeqW'(align_i);
+
+  always_comb begin
+    past_d = past_q;
+    if (!phase_q.run) begin
+      past_d.sync_hist = '0;
+      past_d.age = '0;
+      for (int unsigned i = 0; i < WrDelay; i++) begin
+        past_d.rd_hist[i] = rd_seq - SeqW'(i + 1);
+      end
+    end else if (boundary) begin
+      past_d.sync_hist  = {past_q.sync_hist[HistDepth-2:0], bx_next == bx_last};
+      past_d.rd_hist[0] = rd_seq;
+      for (int unsigned i = 1; i < WrDelay; i++) begin
+        past_d.rd_hist[i] = past_q.rd_hist[i-1];
+      end
+      if (past_q.age < AgeW'(AgeMax)) begin
+        past_d.age = past_q.age + 1'b1;
+      end
+    end
+  end
+
+  sl_tmr_reg #(
+      .WIDTH($bits(past_t))
+  ) u_past (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .d_i       ('{default: past_d}),
+      .q_o       (past_q),
+      .copies_o  (past_copies),
+      .mismatch_o(past_mismatch)
+  );
+
+  // LINK RESET PULSE
+  assign link_reset_d = boundary && xing_q.cmd == CmdLinkReset;
+
+  sl_tmr_reg #(
+      .WIDTH(1)
+  ) u_link_reset (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .d_i       ('{default: link_reset_d}),
+      .q_o       (link_reset_q),
+      .copies_o  (link_reset_o),
+      .mismatch_o(link_reset_mismatch)
+  );
+
+  // OUTPUTS
+  for (genvar k = 0; k < 3; k++) begin : g_copy
+    // Only the fields that other units see per copy are read from the copies.
+    /* verilator lint_off UNUSEDSIGNAL */
+    phase_t phase_k;
+    xing_t  xing_k;
+    past_t  past_k;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    assign phase_k = phase_t'(phase_copies[k]);
+    assign xing_k = xing_t'(xing_copies[k]);
+    assign past_k = past_t'(past_copies[k]);
+    assign tick_o[k] = '{cyc: phase_k.cyc, seq: xing_k.seq, run: phase_k.run};
+    assign wr_seq_o[k] = past_k.rd_hist[WrDelay-1];
+    assign sync_hist_o[k] = past_k.sync_hist;
+    assign out_warm_o[k] = past_k.age < AgeW'(CFG.warmup);
+  end
+
+  assign cyc_o = phase_q.cyc;
+  assign run_o = phase_q.run;
+  assign seq_o = xing_q.seq;
+  assign bx_o = xing_q.bx;
+  assign orbit_o = xing_q.orbit;
+  assign boundary_o = boundary;
+  assign bx_next_o = bx_next;
+  assign orbit_error_o = boundary && orbit_start && xing_q.bx != bx_last;
+  assign age_o = past_q.age;
+  assign mismatch_o = phase_mismatch || xing_mismatch || past_mismatch || link_reset_mismatch;
+
+  // The first slot's own record is written in the marker cycle, before run
+  // is registered.
+  assign hist_we_o = (phase_q.run || first_slot) && phase_q.cyc == '0;
+  assign xrec_o = '{bx: xing_q.bx, sync: xing_q.bx == bx_last, orbit_err: xing_q.orbit_err};
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_cyc_range :
+  assert property (@(posedge clk_i) disable iff (rst_ni != 3'b111) phase_q.cyc <= LastCyc);
+  a_run_holds :
+  assert property (@(posedge clk_i) disable iff (rst_ni != 3'b111) phase_q.run |=> phase_q.run);
+  a_cyc_wrap :
+  assert property (@(posedge clk_i) disable iff (rst_ni != 3'b111)
+    boundary |=> phase_q.run && phase_q.cyc == '0);
+  a_bx_range :
+  assert property (@(posedge clk_i) disable iff (rst_ni != 3'b111) xing_q.bx <= bx_last);
+  a_link_reset_c0 :
+  assert property (@(posedge clk_i) disable iff (rst_ni != 3'b111)
+    link_reset_q |-> phase_q.cyc == '0);
+  a_age_limit :
+  assert property (@(posedge clk_i) disable iff (rst_ni != 3'b111) past_q.age <= AgeW'(AgeMax));
+`endif
+
+endmodule
