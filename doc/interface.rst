@@ -333,10 +333,14 @@ Status
 Frames are of three kinds.
 
 - A data frame has ``EMPTY`` clear, and any of bits 5 to 11.
-- An empty frame from the pipeline has ``EMPTY`` and one or more of
-  ``NOT_LOADED``, ``RELOAD`` and ``SYNC``, with ``ORBIT_ERR`` as for a data
-  frame and every other status bit clear. ``NOT_LOADED`` and ``RELOAD``
-  take precedence over ``SYNC``, but all that apply are set.
+- An empty frame from the pipeline has ``EMPTY`` and ``ORBIT_ERR`` as for
+  a data frame, every other status bit clear except these reasons:
+  ``NOT_LOADED`` when its convolution or dense slot ran with no weight set
+  loaded, otherwise ``RELOAD`` when one of those slots fell in a reload
+  window, and ``SYNC`` when the crossing carried SYNC. ``NOT_LOADED`` and
+  ``RELOAD`` are never set together, so the frames of the first commit's
+  window show ``RELOAD`` and the frame read two crossings before that window
+  shows ``NOT_LOADED``.
 - An empty frame from the output stage has exactly ``EMPTY`` and
   ``STAMP`` set.
 

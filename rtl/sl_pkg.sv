@@ -372,15 +372,5 @@ package sl_pkg;
     return r + 1;
   endfunction
 
-  function automatic logic [ValueW-1:0] sl_decode_channel(input logic [ChanW-1:0] code);
-    logic [3:0] exponent;
-    logic [3:0] mantissa;
-    exponent = code[7:4];
-    mantissa = code[3:0];
-    if (exponent == 4'd0) begin
-      return ValueW'({mantissa, 3'b000});
-    end
-    return ValueW'({1'b1, mantissa}) << (exponent + 4'd2);
-  endfunction
 
 endpackage

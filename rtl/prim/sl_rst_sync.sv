@@ -5,7 +5,11 @@ module sl_rst_sync (
     output logic rst_no
 );
 
+  // The last stage resets the logic behind it, so Verilator sees it as both
+  // a synchronous and an asynchronous signal.
+  /* verilator lint_off SYNCASYNCNET */
   (* keep *) logic [1:0] sync_q;
+  /* verilator lint_on SYNCASYNCNET */
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
