@@ -1,0 +1,7 @@
+rtl/frame/sl_crc8.sv
+rtl/frame/sl_requant.sv
+rtl/frame/sl_l1_distance.sv
+rtl/frame/sl_frame_pack.sv
+rtl/frame/sl_delay_line.sv
+rtl/frame/sl_frame_out.sv
+rtl/sl_frame_builder.sv
