@@ -1,0 +1,212 @@
+// Slow control: I2C target, register file, upset counters and the weight window.
+module sl_slow_ctrl
+  import sl_pkg::*;
+#(
+    parameter sl_cfg_t CFG = SL_CFG,
+    parameter type reg_req_t = sl_reg_req_t,
+    parameter type reg_rsp_t = sl_reg_rsp_t,
+    parameter type wreq_t = sl_wreq_t,
+    parameter type wrsp_t = sl_wrsp_t
+) (
+    input  logic                                clk_i,
+    /* verilator lint_off SYNCASYNCNET */
+    // The assertions sample the resets as their disable condition.
+    input  logic            [              2:0] rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    input  logic                                scl_i,
+    input  logic                                sda_i,
+    input  logic            [              2:0] i2c_addr_i,
+    input  sl_evt_t                             evt_i,
+    input  sl_lane_status_t [CFG.num_links-1:0] lane_status_i,
+    input  sl_commit_e                          commit_i,
+    input  logic            [              2:0] pending_i,
+    input  logic            [              1:0] commit_err_i,
+    input  logic                                loaded_i,
+    input  logic                                set_id_i,
+    input  logic                                running_i,
+    input  logic            [          BxW-1:0] bx_i,
+    input  logic            [       OrbitW-1:0] orbit_i,
+    input  sl_tcfg_t        [              2:0] tcfg_i,
+    input  sl_store_sts_t                       store_sts_i,
+    input  wrsp_t                               wrsp_i,
+    output logic                                sda_oe_o,
+    output sl_fcfg_t                            fcfg_o,
+    output sl_tcfg_t                            tcfg_shadow_o,
+    output logic            [              2:0] commit_req_o,
+    output logic            [CFG.num_links-1:0] lane_enable_o,
+    output logic            [CFG.num_links-1:0] lane_realign_o,
+    output wreq_t                               wreq_o,
+    output sl_evt_t                             evt_o
+);
+
+  // SDA is filtered two cycles later than SCL. A controller with zero hold
+  // time changes SDA together with the SCL fall, and the skew keeps the two
+  // synchronizers from turning that into a START or STOP.
+  localparam int unsigned SdaSkew = 2;
+
+  logic [1:0] pins;
+  logic scl;
+  logic scl_rise;
+  logic scl_fall;
+  logic sda;
+  logic sda_rise;
+  logic sda_fall;
+  logic pull;
+  reg_req_t req;
+  reg_rsp_t rsp;
+  logic clear_counters;
+  logic [NumEvents-1:0][CounterW-1:0] count;
+  logic [4:0] mismatch;
+  logic [2:0] armed_q;
+  logic tmr_evt_q;
+  logic sda_oe_q;
+
+  // PIN SYNCHRONIZERS
+  sl_sync #(
+      .WIDTH      (2),
+      .RESET_VALUE(2'b11)
+  ) u_sync (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni[0]),
+      .d_i   ({scl_i, sda_i}),
+      .q_o   (pins)
+  );
+
+  // SPIKE FILTERS
+  sl_i2c_filter #(
+      .STABLE(I2cFilterCycles),
+      .SKEW  (0)
+  ) u_scl_filter (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .line_i    (pins[1]),
+      .level_o   (scl),
+      .rise_o    (scl_rise),
+      .fall_o    (scl_fall),
+      .mismatch_o(mismatch[0])
+  );
+
+  sl_i2c_filter #(
+      .STABLE(I2cFilterCycles),
+      .SKEW  (SdaSkew)
+  ) u_sda_filter (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .line_i    (pins[0]),
+      .level_o   (sda),
+      .rise_o    (sda_rise),
+      .fall_o    (sda_fall),
+      .mismatch_o(mismatch[1])
+  );
+
+  // I2C TARGET
+  sl_i2c_target #(
+      .reg_req_t(reg_req_t),
+      .reg_rsp_t(reg_rsp_t)
+  ) u_target (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .scl_i     (scl),
+      .scl_rise_i(scl_rise),
+      .scl_fall_i(scl_fall),
+      .sda_i     (sda),
+      .sda_rise_i(sda_rise),
+      .sda_fall_i(sda_fall),
+      .addr_i    (i2c_addr_i),
+      .req_o     (req),
+      .rsp_i     (rsp),
+      .pull_o    (pull),
+      .mismatch_o(mismatch[2])
+  );
+
+  // REGISTER FILE
+  sl_regfile #(
+      .CFG      (CFG),
+      .reg_req_t(reg_req_t),
+      .reg_rsp_t(reg_rsp_t),
+      .wreq_t   (wreq_t),
+      .wrsp_t   (wrsp_t)
+  ) u_regfile (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .req_i           (req),
+      .rsp_o           (rsp),
+      .lane_status_i   (lane_status_i),
+      .commit_i        (commit_i),
+      .pending_i       (pending_i),
+      .commit_err_i    (commit_err_i),
+      .loaded_i        (loaded_i),
+      .set_id_i        (set_id_i),
+      .running_i       (running_i),
+      .bx_i            (bx_i),
+      .orbit_i         (orbit_i),
+      .tcfg_i          (tcfg_i),
+      .store_sts_i     (store_sts_i),
+      .count_i         (count),
+      .wrsp_i          (wrsp_i),
+      .clear_counters_o(clear_counters),
+      .fcfg_o          (fcfg_o),
+      .tcfg_shadow_o   (tcfg_shadow_o),
+      .commit_req_o    (commit_req_o),
+      .lane_enable_o   (lane_enable_o),
+      .lane_realign_o  (lane_realign_o),
+      .wreq_o          (wreq_o),
+      .mismatch_o      (mismatch[3])
+  );
+
+  // UPSET COUNTERS
+  sl_counters u_counters (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .evt_i     (evt_i),
+      .clear_i   (clear_counters),
+      .count_o   (count),
+      .mismatch_o(mismatch[4])
+  );
+
+  // OUTPUT FLOPS
+  // The copies leave reset up to a cycle apart and may differ until all of
+  // them have loaded once. The arming chain passes through a flop of every
+  // reset, so mismatches count only after the last release.
+  always_ff @(posedge clk_i or negedge rst_ni[0]) begin
+    if (!rst_ni[0]) begin
+      armed_q[0] <= 1'b0;
+      tmr_evt_q  <= 1'b0;
+      sda_oe_q   <= 1'b0;
+    end else begin
+      armed_q[0] <= 1'b1;
+      tmr_evt_q  <= armed_q[2] && |mismatch;
+      sda_oe_q   <= pull;
+    end
+  end
+
+  for (genvar k = 1; k < 3; k++) begin : g_arm
+    always_ff @(posedge clk_i or negedge rst_ni[k]) begin
+      if (!rst_ni[k]) begin
+        armed_q[k] <= 1'b0;
+      end else begin
+        armed_q[k] <= armed_q[k-1];
+      end
+    end
+  end
+
+  always_comb begin
+    evt_o = '0;
+    evt_o[EvTmrSlow] = tmr_evt_q;
+  end
+
+  assign sda_oe_o = sda_oe_q;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_evt_own_bit :
+  assert property (@(posedge clk_i) disable iff (rst_ni != 3'b111)
+    (evt_o & ~(sl_evt_t'(1) << EvTmrSlow)) == '0);
+  a_sda_oe_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni[0]) !$isunknown(sda_oe_o));
+  a_commit_copies :
+  assert property (@(posedge clk_i) disable iff (rst_ni != 3'b111)
+    commit_req_o inside {3'b000, 3'b111});
+`endif
+
+endmodule
