@@ -4,7 +4,7 @@ export TMPDIR := /tmp
 
 BUILD ?= build
 VERILATOR ?= verilator
-JOBS ?= $(shell nproc)
+JOBS ?= 2
 UNITS := prim align norm mac store timing frame slow
 VL_UNIT_FLAGS := --binary --timing --assert -Wall -Wno-fatal -Wno-DECLFILENAME \
 	--x-assign unique --x-initial unique -O2 -j $(JOBS)
@@ -27,3 +27,25 @@ $(addprefix unit-,$(UNITS)): unit-%:
 
 clean:
 	rm -rf $(BUILD)
+
+# LINT AND ELABORATION
+RTL_F := rtl/sl.f
+SIM_F := rtl/macros/sim.f
+
+lint:
+	$(VERILATOR) --lint-only -Wall -f $(RTL_F) -f $(SIM_F) --top-module sl_top
+	slang -f $(RTL_F) -f $(SIM_F) --top sl_top --error-limit 20 -Werror
+
+elab:
+	yosys -q -c syn/elab.tcl
+
+# SYNTHESIS AND SLOW-CORNER TIMING (full size)
+SYN_DIR := $(BUILD)/syn
+synth:
+	mkdir -p $(SYN_DIR)
+	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+		SL_ROOT=$(CURDIR) WORK_HOME=$(CURDIR)/$(SYN_DIR) NUM_CORES=$(JOBS) synth
+	NETLIST=$$(ls $(SYN_DIR)/results/asap7/shoreline/base/1_2_yosys.v) SL_ROOT=$(CURDIR) \
+		sta -no_init -exit syn/sta.tcl | tee $(SYN_DIR)/timing.rpt
+
+include dv/top/top.mk

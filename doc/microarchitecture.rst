@@ -171,7 +171,8 @@ already validated), ``store_sts_i`` (``sl_store_sts_t``),
      - bit ``i`` is the ``sync`` flag of crossing ``seq - i``
    * - ``link_reset_o``
      - ``[2:0]``
-     - pulse in ``c0`` of the crossing after a LINK_RESET
+     - pulse in ``c10`` of the crossing that received LINK_RESET, so every
+       lane is searching from ``c0`` of the next crossing
    * - ``slot_o``
      - ``[2:0]`` of ``sl_slot_e``
      - state of slot ``M(x)``, valid through crossing ``x``

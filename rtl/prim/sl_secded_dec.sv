@@ -34,10 +34,8 @@ module sl_secded_dec #(
   logic [   HammingW-1:0] corrected;
 
   // SYNDROME
-  always_comb begin
-    for (int unsigned i = 0; i < HammingBits; i++) begin
-      syndrome[i] = ^(code_i[HammingW-1:0] & check_mask(i));
-    end
+  for (genvar i = 0; i < HammingBits; i++) begin : g_syndrome
+    assign syndrome[i] = ^(code_i[HammingW-1:0] & check_mask(i));
   end
 
   assign parity_odd = ^code_i;
@@ -64,10 +62,8 @@ module sl_secded_dec #(
   end
 
   // EXTRACT
-  always_comb begin
-    for (int unsigned j = 0; j < DATA_W; j++) begin
-      data_o[j] = corrected[data_pos(j)-1];
-    end
+  for (genvar j = 0; j < DATA_W; j++) begin : g_extract
+    assign data_o[j] = corrected[data_pos(j)-1];
   end
 
 endmodule

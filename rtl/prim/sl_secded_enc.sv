@@ -33,18 +33,21 @@ module sl_secded_enc #(
   logic [HammingW-1:0] hamming;
 
   // PLACE DATA
-  always_comb begin
-    placed = '0;
-    for (int unsigned j = 0; j < DATA_W; j++) begin
-      placed[data_pos(j)-1] = data_i[j];
-    end
+  // Generate loops keep the positions and masks elaboration-time constants.
+  for (genvar p = 0; p < HammingBits; p++) begin : g_hole
+    assign placed[(1<<p)-1] = 1'b0;
+  end
+
+  for (genvar j = 0; j < DATA_W; j++) begin : g_place
+    assign placed[data_pos(j)-1] = data_i[j];
   end
 
   // CHECK BITS
-  always_comb begin
-    hamming = placed;
-    for (int unsigned i = 0; i < HammingBits; i++) begin
-      hamming[(1<<i)-1] = ^(placed & check_mask(i));
+  for (genvar p = 1; p <= HammingW; p++) begin : g_check
+    if ((p & (p - 1)) == 0) begin : g_parity
+      assign hamming[p-1] = ^(placed & check_mask($clog2(p)));
+    end else begin : g_data
+      assign hamming[p-1] = placed[p-1];
     end
   end
 

@@ -187,7 +187,9 @@ module sl_slot_count
   );
 
   // LINK RESET PULSE
-  assign link_reset_d = boundary && xing_q.cmd == CmdLinkReset;
+  // The pulse sits in the last cycle of the crossing, so the lanes are
+  // already searching in cycle 0 of the next one and see a SYNC arriving there.
+  assign link_reset_d = phase_q.run && phase_q.cyc == LastCyc - 1'b1 && xing_q.cmd == CmdLinkReset;
 
   sl_tmr_reg #(
       .WIDTH(1)
@@ -245,9 +247,9 @@ module sl_slot_count
     boundary |=> phase_q.run && phase_q.cyc == '0);
   a_bx_range :
   assert property (@(posedge clk_i) disable iff (rst_ni != 3'b111) xing_q.bx <= bx_last);
-  a_link_reset_c0 :
+  a_link_reset_last :
   assert property (@(posedge clk_i) disable iff (rst_ni != 3'b111)
-    link_reset_q |-> phase_q.cyc == '0);
+    link_reset_q |-> phase_q.cyc == LastCyc);
   a_age_limit :
   assert property (@(posedge clk_i) disable iff (rst_ni != 3'b111) past_q.age <= AgeW'(AgeMax));
 `endif

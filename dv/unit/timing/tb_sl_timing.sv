@@ -377,6 +377,12 @@ module tb_sl_timing;
       m_copy_seen = 1;
     if (st inside {CommitSwitch, CommitCopy} && pointuse_done) m_point_seen = 1;
 
+    // LINK_RESET pulse in the last cycle of its crossing
+    if (m_run && !boundary && m_c == 9 && m_cmd == CmdLr) begin
+      n_lr = 1;
+      n_link_reset++;
+    end
+
     // Crossing boundary
     if (boundary) begin
       oerr_now = m_cmd == CmdOs && m_bx != n_len - 1;
@@ -385,8 +391,6 @@ module tb_sl_timing;
       else if (nbx == 0) m_orbit = (m_orbit + 1) % (1 << OrbitW);
       n_evt[EvOrbitError] = oerr_now;
       n_orbit_err += int'(oerr_now);
-      n_lr = m_cmd == CmdLr;
-      n_link_reset += int'(n_lr);
 
       // The window starts in the crossing that begins armed at BX N-25+A,
       // or at the BX 0 that an orbit error forces.

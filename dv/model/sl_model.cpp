@@ -1,0 +1,1341 @@
+#include "sl_model.h"
+
+#include <algorithm>
+#include <cstdio>
+#include <climits>
+#include <cstdlib>
+
+namespace sl {
+
+namespace {
+
+void put_bits(FrameWords& words, int lsb, int width, uint32_t value) {
+  for (int i = 0; i < width; i++) {
+    int bit = lsb + i;
+    uint32_t mask = 1u << (bit % 32);
+    if ((value >> i) & 1u) {
+      words[bit / 32] |= mask;
+    } else {
+      words[bit / 32] &= ~mask;
+    }
+  }
+}
+
+uint32_t get_bits(const FrameWords& words, int lsb, int width) {
+  uint32_t value = 0;
+  for (int i = 0; i < width; i++) {
+    int bit = lsb + i;
+    value |= ((words[bit / 32] >> (bit % 32)) & 1u) << i;
+  }
+  return value;
+}
+
+int popcount8(unsigned value) { return __builtin_popcount(value & 0xFFu); }
+
+int64_t rshift_round(int64_t value, int shift) {
+  if (shift == 0) return value;
+  return (value + (int64_t(1) << (shift - 1))) >> shift;
+}
+
+int sign6(int value) { return (value & 0x20) ? (value | ~0x3F) : (value & 0x3F); }
+
+}  // namespace
+
+// FRAME
+bool Frame::operator==(const Frame& other) const {
+  return tag == other.tag && status == other.status && anomaly == other.anomaly &&
+         latent == other.latent && energy == other.energy && crc == other.crc;
+}
+
+FrameWords pack_frame(const Frame& frame) {
+  FrameWords words{};
+  put_bits(words, 180, 12, frame.tag);
+  put_bits(words, 168, 12, frame.status);
+  put_bits(words, 167, 1, frame.anomaly ? 1 : 0);
+  for (int g = 0; g < kLatent; g++) put_bits(words, 158 - 9 * g, 9, frame.latent[g]);
+  put_bits(words, 8, 15, frame.energy);
+  put_bits(words, 0, 8, frame.crc);
+  return words;
+}
+
+Frame unpack_frame(const FrameWords& words) {
+  Frame frame;
+  frame.tag = static_cast<uint16_t>(get_bits(words, 180, 12));
+  frame.status = static_cast<uint16_t>(get_bits(words, 168, 12));
+  frame.anomaly = get_bits(words, 167, 1) != 0;
+  for (int g = 0; g < kLatent; g++) frame.latent[g] = static_cast<uint16_t>(get_bits(words, 158 - 9 * g, 9));
+  frame.energy = static_cast<uint16_t>(get_bits(words, 8, 15));
+  frame.crc = static_cast<uint8_t>(get_bits(words, 0, 8));
+  return frame;
+}
+
+uint8_t frame_crc(const FrameWords& words) {
+  uint8_t crc = 0;
+  for (int bit = 191; bit >= 8; bit--) {
+    unsigned in = (words[bit / 32] >> (bit % 32)) & 1u;
+    unsigned feedback = ((crc >> 7) & 1u) ^ in;
+    crc = static_cast<uint8_t>(crc << 1);
+    if (feedback) crc ^= 0x1D;
+  }
+  return crc;
+}
+
+void seal(Frame& frame) {
+  frame.crc = 0;
+  frame.crc = frame_crc(pack_frame(frame));
+}
+
+std::string status_names(uint16_t status) {
+  static const char* names[12] = {"EMPTY",     "NOT_LOADED", "RELOAD",    "SYNC",
+                                  "STAMP",     "LANE_DOWN",  "LANE_ERR",  "ZERO_SUM",
+                                  "SATURATED", "WEIGHT_ERR", "ORBIT_ERR", "SET_ID"};
+  std::string text;
+  for (int i = 0; i < 12; i++) {
+    if ((status >> i) & 1) {
+      if (!text.empty()) text += "|";
+      text += names[i];
+    }
+  }
+  return text.empty() ? "0" : text;
+}
+
+std::string describe(const Frame& frame) {
+  char buffer[256];
+  std::string latent;
+  for (int g = 0; g < kLatent; g++) {
+    snprintf(buffer, sizeof buffer, "%s%u", g ? "," : "", frame.latent[g]);
+    latent += buffer;
+  }
+  snprintf(buffer, sizeof buffer, "tag=%u status=0x%03X(%s) anomaly=%d energy=0x%04X crc=0x%02X latent=[",
+           frame.tag, frame.status, status_names(frame.status).c_str(), frame.anomaly ? 1 : 0, frame.energy,
+           frame.crc);
+  return buffer + latent + "]";
+}
+
+// CODECS
+uint32_t decode_channel(uint8_t code) {
+  uint32_t exponent = code >> 4;
+  uint32_t mantissa = code & 0xF;
+  if (exponent == 0) return 8 * mantissa;
+  return (16 + mantissa) << (exponent + 2);
+}
+
+int leading_one(uint32_t value) { return value ? 31 - __builtin_clz(value) : -1; }
+
+uint16_t energy_code(uint32_t sum) {
+  if (sum < 1024) return static_cast<uint16_t>(sum);
+  int e = leading_one(sum);
+  uint32_t exponent = static_cast<uint32_t>(e - 9);
+  uint32_t mantissa = (sum >> (e - 10)) & 1023u;
+  return static_cast<uint16_t>((exponent << 10) | mantissa);
+}
+
+const uint8_t kFcmdCodewords[16] = {0x00, 0x1E, 0x2D, 0x33, 0x4B, 0x55, 0x66, 0x78,
+                                    0x87, 0x99, 0xAA, 0xB4, 0xCC, 0xD2, 0xE1, 0xFF};
+
+FcmdDecode decode_fcmd(uint8_t byte) {
+  FcmdDecode result;
+  int best = 9;
+  uint8_t nearest = 0;
+  for (uint8_t codeword : kFcmdCodewords) {
+    int distance = popcount8(byte ^ codeword);
+    if (distance < best) {
+      best = distance;
+      nearest = codeword;
+    }
+  }
+  if (best >= 2) {
+    result.detected = true;
+    return result;
+  }
+  result.corrected = best == 1;
+  switch (nearest) {
+    case kFcmdIdle: result.command = Command::kIdle; break;
+    case kFcmdOrbitStart: result.command = Command::kOrbitStart; break;
+    case kFcmdLinkReset: result.command = Command::kLinkReset; break;
+    case kFcmdCounterReset: result.command = Command::kCounterReset; break;
+    default: result.command = Command::kReserved; break;
+  }
+  return result;
+}
+
+// SECDED (72,64)
+// Data bit j sits at the j-th Hamming position that is not a power of two,
+// check bit i at position 2^i, and code bit 71 is the overall parity.
+namespace {
+
+constexpr int kHammingW = 71;
+
+struct SecdedTables {
+  int data_pos[64];
+  SecdedTables() {
+    int seen = 0;
+    for (int p = 1; p <= kHammingW; p++) {
+      if ((p & (p - 1)) != 0) data_pos[seen++] = p;
+    }
+  }
+};
+
+const SecdedTables& secded_tables() {
+  static SecdedTables tables;
+  return tables;
+}
+
+bool code_bit(const Code72& code, int index) {
+  return index < 64 ? ((code.low >> index) & 1) : ((code.high >> (index - 64)) & 1);
+}
+
+void set_code_bit(Code72& code, int index, bool value) {
+  if (index < 64) {
+    code.low = (code.low & ~(uint64_t(1) << index)) | (uint64_t(value) << index);
+  } else {
+    code.high = static_cast<uint8_t>((code.high & ~(1u << (index - 64))) | (unsigned(value) << (index - 64)));
+  }
+}
+
+}  // namespace
+
+Code72 secded72_encode(uint64_t data) {
+  const SecdedTables& tables = secded_tables();
+  Code72 code;
+  for (int j = 0; j < 64; j++) set_code_bit(code, tables.data_pos[j] - 1, (data >> j) & 1);
+  for (int i = 0; i < 7; i++) {
+    bool parity = false;
+    for (int p = 1; p <= kHammingW; p++) {
+      if ((p >> i) & 1) parity ^= code_bit(code, p - 1);
+    }
+    set_code_bit(code, (1 << i) - 1, parity);
+  }
+  bool overall = false;
+  for (int b = 0; b < kHammingW; b++) overall ^= code_bit(code, b);
+  set_code_bit(code, 71, overall);
+  return code;
+}
+
+uint8_t secded72_check_byte(const Code72& code) {
+  uint8_t check = 0;
+  for (int i = 0; i < 7; i++) check |= static_cast<uint8_t>(code_bit(code, (1 << i) - 1) << i);
+  return static_cast<uint8_t>(check | (code_bit(code, 71) << 7));
+}
+
+uint64_t secded72_decode(const Code72& code, bool* single, bool* double_err) {
+  const SecdedTables& tables = secded_tables();
+  int syndrome = 0;
+  for (int i = 0; i < 7; i++) {
+    bool parity = false;
+    for (int p = 1; p <= kHammingW; p++) {
+      if ((p >> i) & 1) parity ^= code_bit(code, p - 1);
+    }
+    if (parity) syndrome |= 1 << i;
+  }
+  bool odd = false;
+  for (int b = 0; b < 72; b++) odd ^= code_bit(code, b);
+  Code72 fixed = code;
+  *single = false;
+  *double_err = false;
+  if (odd) {
+    if (syndrome == 0) {
+      *single = true;
+    } else if (syndrome <= kHammingW) {
+      *single = true;
+      set_code_bit(fixed, syndrome - 1, !code_bit(fixed, syndrome - 1));
+    } else {
+      *double_err = true;
+    }
+  } else if (syndrome != 0) {
+    *double_err = true;
+  }
+  uint64_t data = 0;
+  for (int j = 0; j < 64; j++) data |= uint64_t(code_bit(fixed, tables.data_pos[j] - 1)) << j;
+  return data;
+}
+
+// WEIGHTS
+int lane_weight(const Weights& weights, int lane, int mac_cycle) {
+  if (mac_cycle < 4) {
+    if (lane >= 216) return 0;
+    int pair = lane / 9;
+    int tap = lane % 9;
+    return weights.conv[pair / 8][pair % 8][tap / 3][tap % 3];
+  }
+  int d = mac_cycle - 4;
+  int g = lane / 14;
+  int i = lane % 14;
+  int index = 14 * d + i;
+  return index < kActs ? weights.dense[g][index] : 0;
+}
+
+std::array<uint64_t, kBankWords> bank_words(const Weights& weights) {
+  std::array<uint64_t, kBankWords> words{};
+  for (int m = 0; m < kMacCycles; m++) {
+    for (int q = 0; q < kGroups; q++) {
+      uint64_t word = 0;
+      for (int b = 0; b < 10; b++) {
+        int lane = 10 * q + b;
+        if (lane >= kLanes) break;
+        word |= uint64_t(lane_weight(weights, lane, m) & 0x3F) << (6 * b);
+      }
+      words[23 * m + q] = word;
+    }
+  }
+  return words;
+}
+
+Weights weights_from_words(const std::array<uint64_t, kBankWords>& words) {
+  Weights weights;
+  for (int m = 0; m < kMacCycles; m++) {
+    for (int lane = 0; lane < kLanes; lane++) {
+      int q = lane / 10;
+      int b = lane % 10;
+      int value = sign6(static_cast<int>((words[23 * m + q] >> (6 * b)) & 0x3F));
+      if (m < 4) {
+        if (lane >= 216 || m != 0) continue;
+        int pair = lane / 9;
+        int tap = lane % 9;
+        weights.conv[pair / 8][pair % 8][tap / 3][tap % 3] = static_cast<int8_t>(value);
+      } else {
+        int index = 14 * (m - 4) + lane % 14;
+        if (index < kActs) weights.dense[lane / 14][index] = static_cast<int8_t>(value);
+      }
+    }
+  }
+  return weights;
+}
+
+// ENCODER
+EncoderOut run_encoder(const std::array<uint32_t, kChannels>& value, const Weights& weights,
+                       const FrameConfig& config, const std::vector<WeightFault>* faults) {
+  EncoderOut out;
+  uint64_t sum = 0;
+  for (uint32_t v : value) sum += v;
+  out.sum = static_cast<uint32_t>(sum);
+
+  // Features
+  if (sum != 0) {
+    int e = leading_one(out.sum);
+    uint32_t m = e >= 7 ? (out.sum >> (e - 7)) : (out.sum << (7 - e));
+    uint64_t reciprocal = 32768u / m;
+    for (int c = 0; c < kChannels; c++) {
+      uint64_t scaled = (uint64_t(value[c]) * reciprocal) << config.norm_scale;
+      uint64_t f = scaled >> (8 + e);
+      out.feature[c] = static_cast<uint8_t>(std::min<uint64_t>(255, f));
+    }
+  }
+
+  // Lane weights with faults applied
+  auto conv_weight = [&](int pair, int tap, int position) {
+    int lane = pair * 9 + tap;
+    int w = weights.conv[pair / 8][pair % 8][tap / 3][tap % 3];
+    if (faults) {
+      for (const WeightFault& fault : *faults) {
+        if (fault.lane == lane && fault.mac_cycle == position) w = fault.value;
+      }
+    }
+    return w;
+  };
+  auto dense_weight = [&](int g, int i) {
+    int w = weights.dense[g][i];
+    if (faults) {
+      for (const WeightFault& fault : *faults) {
+        if (fault.mac_cycle < 4) continue;
+        int d = fault.mac_cycle - 4;
+        if (fault.lane / 14 == g && 14 * d + fault.lane % 14 == i) w = fault.value;
+      }
+    }
+    return w;
+  };
+
+  // Convolution
+  for (int t = 0; t < kTiles; t++) {
+    for (int k = 0; k < kFilters; k++) {
+      int pair = 8 * t + k;
+      for (int j = 0; j < 4; j++) {
+        int oy = j / 2;
+        int ox = j % 2;
+        int32_t acc = 0;
+        for (int dy = 0; dy < 3; dy++) {
+          for (int dx = 0; dx < 3; dx++) {
+            int y = 2 * oy + dy;
+            int x = 2 * ox + dx;
+            if (y >= 4 || x >= 4) continue;
+            acc += int32_t(out.feature[16 * t + 4 * y + x]) * conv_weight(pair, 3 * dy + dx, j);
+          }
+        }
+        out.conv_acc[pair][j] = acc;
+        int64_t biased = std::max<int64_t>(0, int64_t(acc) + config.conv_bias[pair]);
+        out.act[32 * t + 4 * k + j] = static_cast<uint8_t>(std::min<int64_t>(255, rshift_round(biased, config.conv_shift)));
+      }
+    }
+  }
+
+  // Dense layer and anomaly
+  for (int g = 0; g < kLatent; g++) {
+    int32_t acc = 0;
+    for (int i = 0; i < kActs; i++) acc += int32_t(out.act[i]) * dense_weight(g, i);
+    out.dense_acc[g] = acc;
+    int64_t biased = std::max<int64_t>(0, int64_t(acc) + config.dense_bias[g]);
+    out.latent[g] = static_cast<uint16_t>(std::min<int64_t>(511, rshift_round(biased, config.dense_shift)));
+    out.distance += static_cast<uint32_t>(std::abs(int(out.latent[g]) - int(config.latent_ref[g])));
+  }
+  out.anomaly = out.distance > config.threshold;
+  return out;
+}
+
+// REGISTER MAP
+namespace {
+
+enum class Access { kUnmapped, kReadOnly, kReadWrite, kWriteOnly, kShadow };
+
+Access access_of(uint16_t addr) {
+  if (addr <= 0x05) return addr == 0x02 ? Access::kWriteOnly : Access::kReadOnly;
+  if ((addr >= 0x10 && addr <= 0x16) || addr == 0x18 || addr == 0x19) return Access::kShadow;
+  if (addr >= 0x20 && addr <= 0x8F) return Access::kShadow;
+  if (addr == 0x100 || addr == 0x101) return Access::kReadWrite;
+  if (addr == 0x102 || addr == 0x103) return Access::kWriteOnly;
+  if ((addr >= 0x110 && addr <= 0x11B) || (addr >= 0x120 && addr <= 0x12B) || (addr >= 0x130 && addr <= 0x13B))
+    return Access::kReadOnly;
+  if ((addr >= 0x140 && addr <= 0x144) || (addr >= 0x148 && addr <= 0x14B)) return Access::kReadOnly;
+  if (addr >= 0x200 && addr <= 0x209) return Access::kReadWrite;
+  if (addr == 0x20A) return Access::kWriteOnly;
+  if (addr == 0x20B) return Access::kReadOnly;
+  if (addr >= 0x300 && addr <= 0x327) return Access::kReadOnly;
+  return Access::kUnmapped;
+}
+
+uint8_t field_mask(uint16_t addr) {
+  switch (addr) {
+    case 0x10: return 0x1F;
+    case 0x11: case 0x13: case 0x14: case 0x15: case 0x16: return 0x0F;
+    case 0x101: return 0x0F;
+    case 0x209: return 0x01;
+    default: break;
+  }
+  if (addr >= 0x70 && addr <= 0x8F && (addr & 1)) return 0x01;
+  return 0xFF;
+}
+
+std::array<uint8_t, 0x90> reset_shadow() {
+  std::array<uint8_t, 0x90> shadow{};
+  shadow[0x10] = 16;
+  shadow[0x11] = 8;
+  shadow[0x12] = 3564 & 0xFF;
+  shadow[0x13] = 3564 >> 8;
+  shadow[0x14] = 8;
+  shadow[0x18] = 0xFF;
+  shadow[0x19] = 0xFF;
+  return shadow;
+}
+
+FrameConfig config_from_shadow(const std::array<uint8_t, 0x90>& shadow) {
+  FrameConfig config;
+  config.norm_scale = shadow[0x14] & 0xF;
+  config.conv_shift = shadow[0x15] & 0xF;
+  config.dense_shift = shadow[0x16] & 0xF;
+  config.threshold = static_cast<uint16_t>(shadow[0x18] | (shadow[0x19] << 8));
+  for (int i = 0; i < kPairs; i++) config.conv_bias[i] = static_cast<int16_t>(shadow[0x20 + 2 * i] | (shadow[0x21 + 2 * i] << 8));
+  for (int g = 0; g < kLatent; g++) {
+    config.dense_bias[g] = static_cast<int16_t>(shadow[0x50 + 2 * g] | (shadow[0x51 + 2 * g] << 8));
+    config.latent_ref[g] = static_cast<uint16_t>(shadow[0x70 + 2 * g] | ((shadow[0x71 + 2 * g] & 1) << 8));
+  }
+  return config;
+}
+
+int sign6_value(int value) { return (value & 0x20) ? (value | ~0x3F) : (value & 0x3F); }
+
+}  // namespace
+
+bool is_counter_address(uint16_t addr) { return addr >= 0x300 && addr <= 0x327; }
+
+// MODEL
+Model::Model(const Stimulus& stimulus) : stim_(stimulus) {}
+
+void Model::error_event(int lo, int hi, uint8_t bits, bool maybe) { error_events_.push_back({lo, hi, bits, maybe}); }
+
+int Model::pending_state(int lo, int hi) const {
+  for (const CommitRecord& rec : commits_) {
+    int end_lo = rec.pending_end_lo < 0 ? INT_MAX : rec.pending_end_lo;
+    int end_hi = rec.pending_end_hi < 0 ? INT_MAX : rec.pending_end_hi;
+    if (hi < rec.landed_lo || lo >= end_hi) continue;
+    if (lo > rec.landed_hi && hi < end_lo) return 1;
+    return -1;
+  }
+  return 0;
+}
+
+void Model::commit_request(const RegWrite& write, int x) {
+  int state = pending_state(write.lo, write.hi);
+  if (state < 0) note("COMMIT write at crossing " + std::to_string(x) + " may overlap the end of a pending commit");
+  if (state != 0) {
+    error_event(write.lo, write.hi, kErrCommitBusy);
+    return;
+  }
+  int latency = shadow_[0x10] & 0x1F;
+  int align = shadow_[0x11] & 0x0F;
+  int orbit_len = shadow_[0x12] | ((shadow_[0x13] & 0x0F) << 8);
+  uint8_t refused = 0;
+  if (latency < 8 || latency > 16 || align < 1 || align > 15 || align + kPipeDepth > latency) refused |= kErrCommitLatency;
+  if (orbit_len < kMinOrbit) refused |= kErrCommitOrbit;
+  if (refused) {
+    error_event(write.lo, write.hi, refused);
+    return;
+  }
+  CommitRecord rec;
+  rec.landed_lo = write.lo;
+  rec.landed_hi = write.hi;
+  rec.armed_lo = write.lo + 23;
+  rec.armed_hi = write.hi + 35;
+  rec.latency = latency;
+  rec.align = align;
+  rec.orbit_len = orbit_len;
+  rec.set = static_cast<int>(sets_.size());
+  std::array<uint64_t, kBankWords> words{};
+  for (int w = 0; w < kBankWords; w++) words[w] = bank_[active_bank_ ? 0 : 1][w];
+  sets_.push_back(weights_from_words(words));
+  configs_.push_back(config_from_shadow(shadow_));
+  for (int y = std::max(0, rec.armed_lo); y < x && y < static_cast<int>(timebase_.size()); y++) {
+    const Crossing& c = timebase_[y];
+    if (c.bx == c.orbit_len - 25 + c.align || (c.orbit_err && c.bx == 0))
+      note("commit window may start at crossing " + std::to_string(y) + " before the write has landed");
+  }
+  commits_.push_back(rec);
+}
+
+void Model::apply_write(const RegWrite& write, int x) {
+  uint16_t addr = write.addr;
+  uint8_t data = write.data;
+  switch (access_of(addr)) {
+    case Access::kUnmapped:
+    case Access::kReadOnly:
+      error_event(write.lo, write.hi, kErrUnmapped);
+      return;
+    case Access::kShadow: {
+      int state = pending_state(write.lo, write.hi);
+      if (state < 0) note("shadow write at crossing " + std::to_string(x) + " may overlap a commit edge");
+      if (state != 0) {
+        error_event(write.lo, write.hi, kErrShadowRefused);
+        return;
+      }
+      shadow_[addr] = data & field_mask(addr);
+      shadow_history_.push_back({x, shadow_});
+      return;
+    }
+    default: break;
+  }
+  if (addr == 0x02) {
+    if (data & 0x02) counter_clears_.push_back({write.lo, write.hi});
+    if (data & 0x04) error_clears_.push_back({write.lo, write.hi});
+    if (data & 0x01) commit_request(write, x);
+    return;
+  }
+  if (addr >= 0x100 && addr <= 0x103) {
+    if (addr <= 0x101) {
+      int shift = addr == 0x100 ? 0 : 8;
+      uint16_t mask = addr == 0x100 ? 0x00FF : 0x0F00;
+      lane_enable_ = static_cast<uint16_t>((lane_enable_ & ~mask) | ((uint16_t(data) << shift) & mask));
+      enable_history_.push_back({x, lane_enable_});
+    }
+    lane_ops_[x].push_back({addr, data});
+    return;
+  }
+  if (addr >= 0x200 && addr <= 0x209) {
+    window_[addr - 0x200] = data & field_mask(addr);
+    window_history_.push_back({x, window_});
+    return;
+  }
+  if (addr == 0x20A) {
+    int state = pending_state(write.lo, write.hi);
+    if (state < 0) note("WCMD at crossing " + std::to_string(x) + " may overlap a commit edge");
+    if (state != 0) {
+      error_event(write.lo, write.hi, kErrShadowRefused);
+      wstatus_mask_history_.push_back({x, 0x00});
+      return;
+    }
+    int address = window_[8] | ((window_[9] & 1) << 8);
+    int bank = address >> 8;
+    uint64_t word = 0;
+    for (int b = 0; b < 8; b++) word |= uint64_t(window_[b]) << (8 * b);
+    if (data == 0x01) {
+      if (bank == (active_bank_ ? 1 : 0)) {
+        error_event(write.lo, write.hi, kErrActiveWrite);
+        window_[11] = 0x04;
+        wstatus_mask_history_.push_back({x, 0xFD});
+      } else {
+        bank_[bank][address & 0xFF] = word;
+        window_[11] = 0x02;
+        wstatus_mask_history_.push_back({x, 0xFF});
+      }
+    } else if (data == 0x02) {
+      word = bank_[bank][address & 0xFF];
+      for (int b = 0; b < 8; b++) window_[b] = static_cast<uint8_t>(word >> (8 * b));
+      window_[11] = 0x02;
+      wstatus_mask_history_.push_back({x, 0xFF});
+    } else {
+      wstatus_mask_history_.push_back({x, 0x00});
+    }
+    window_history_.push_back({x, window_});
+  }
+}
+
+void Model::prepare() {
+  int total = stim_.crossings + 64;
+  timebase_.assign(total, Crossing{});
+  shadow_ = reset_shadow();
+  shadow_history_.push_back({INT_MIN, shadow_});
+  enable_history_.push_back({INT_MIN, lane_enable_});
+  window_history_.push_back({INT_MIN, window_});
+  wstatus_mask_history_.push_back({INT_MIN, 0xFF});
+
+  std::map<int, std::vector<const RegWrite*>> writes;
+  for (const RegWrite& write : stim_.writes) writes[std::max(0, write.at)].push_back(&write);
+  std::map<int, std::vector<const BackdoorWrite*>> backdoor;
+  for (const BackdoorWrite& write : stim_.backdoor) backdoor[write.crossing].push_back(&write);
+  for (int x : stim_.phase_errors) counter_event(kCntPhase, x);
+  for (const RegRead& read : stim_.reads) {
+    for (int i = 0; i < read.count; i++) {
+      if (access_of(static_cast<uint16_t>(read.addr + i)) == Access::kUnmapped) error_event(read.lo, read.hi, kErrUnmapped);
+    }
+    // A target that fetches ahead may touch the address after the last byte
+    if (access_of(static_cast<uint16_t>(read.addr + read.count)) == Access::kUnmapped)
+      error_event(read.lo, read.hi, kErrUnmapped, true);
+  }
+
+  int orbit_len = 3564;
+  int align = 8;
+  int latency = 16;
+  for (int x = 0; x < total; x++) {
+    Crossing& c = timebase_[x];
+
+    // BX and orbit
+    if (x > 0) {
+      const Crossing& p = timebase_[x - 1];
+      uint8_t code = x - 1 < static_cast<int>(stim_.fcmd.size()) ? stim_.fcmd[x - 1] : kFcmdIdle;
+      FcmdDecode command = decode_fcmd(code);
+      if (command.corrected) counter_event(kCntFcmdCorrected, x - 1);
+      if (command.detected) counter_event(kCntFcmdDetected, x - 1);
+      c.orbit = p.orbit;
+      if (command.command == Command::kOrbitStart) {
+        c.bx = 0;
+        c.orbit = p.orbit + 1;
+        if (p.bx != p.orbit_len - 1) {
+          c.orbit_err = true;
+          counter_event(kCntOrbitError, x - 1);
+        }
+      } else if (p.bx == p.orbit_len - 1) {
+        c.bx = 0;
+        c.orbit = p.orbit + 1;
+      } else {
+        c.bx = static_cast<int16_t>(p.bx + 1);
+      }
+      if (command.command == Command::kCounterReset) c.orbit = 0;
+      c.orbit &= 0xFFFFFF;
+    }
+
+    // Commit window and boundary
+    CommitRecord* rec = nullptr;
+    if (!commits_.empty() && (commits_.back().pending_end_hi < 0 || x < commits_.back().pending_end_hi))
+      rec = &commits_.back();
+    if (rec && rec->window < 0 && x >= rec->armed_lo) {
+      if (c.bx == orbit_len - 25 + align || (c.orbit_err && c.bx == 0)) {
+        if (x < rec->armed_hi) note("commit window start at crossing " + std::to_string(x) + " depends on the check time");
+        rec->window = x;
+        // The loader fills slots M(x_w) to M(x_w + 22), the last of which ends in
+        // cycle 6 of x_w + 23, so x_w + 24 is the first crossing to begin with it done.
+        rec->load_done = x + kLoadCrossings + 1;
+        active_bank_ = !active_bank_;
+      }
+    }
+    if (rec && rec->window >= 0 && rec->boundary < 0 && c.bx == 0) {
+      rec->boundary = x;
+      orbit_len = rec->orbit_len;
+      align = rec->align;
+      latency = rec->latency;
+      rec->first = std::max(rec->load_done, x + align);
+      rec->pending_end_lo = std::max(rec->first + 5, rec->load_done + 46);
+      rec->pending_end_hi = rec->pending_end_lo + 40;
+    }
+    c.orbit_len = static_cast<int16_t>(orbit_len);
+    c.align = static_cast<int8_t>(align);
+    c.latency = static_cast<int8_t>(latency);
+    c.sync = c.bx == orbit_len - 1;
+
+    // Bank copy once the new set is loaded
+    if (rec && rec->pending_end_lo == x) bank_[active_bank_ ? 0 : 1] = bank_[active_bank_ ? 1 : 0];
+
+    // Backdoor and register writes
+    if (backdoor.count(x)) {
+      for (const BackdoorWrite* write : backdoor[x]) {
+        if (pending_state(x, x) != 0 && rec && rec->window >= 0) note("backdoor write during a commit copy");
+        for (const auto& word : write->words) bank_[write->bank][word.first] = word.second;
+      }
+    }
+    if (writes.count(x)) {
+      for (const RegWrite* write : writes[x]) apply_write(*write, x);
+    }
+    c.active_bank = active_bank_;
+  }
+
+  // Frames of each commit
+  bool set_id = false;
+  for (const CommitRecord& rec : commits_) {
+    if (rec.window < 0 || rec.first < 0) continue;
+    for (int r = std::max(0, rec.window - 2); r < rec.first && r < total; r++) timebase_[r].reload = true;
+    set_id = !set_id;
+    for (int r = rec.first; r < total; r++) {
+      timebase_[r].weight_set = static_cast<int16_t>(rec.set);
+      timebase_[r].set_id = set_id;
+    }
+  }
+
+  // Status views
+  for (int x = 0; x < total; x++) {
+    Crossing& c = timebase_[x];
+    int state = pending_state(x, x);
+    c.pending = state == 1;
+    c.pending_known = state >= 0;
+    c.commit_state = 0;
+    c.commit_known = state == 0;
+    c.loaded = false;
+    for (const CommitRecord& rec : commits_) {
+      if (rec.first >= 0 && x >= rec.first) c.loaded = true;
+      if (x >= rec.armed_hi && (rec.window < 0 || x < rec.window) && x > rec.landed_hi) {
+        c.commit_state = 2;
+        c.commit_known = true;
+      }
+    }
+  }
+}
+
+// LINKS
+uint32_t Model::sender_word(int s, int link) const {
+  if (s < 0) return 0;
+  bool sync = s < static_cast<int>(timebase_.size()) && timebase_[s].sync;
+  if (sync) {
+    for (const LinkFault& fault : stim_.link_faults) {
+      if (fault.kind == LinkFaultKind::kBadSync && fault.crossing == s && fault.link == link) sync = false;
+    }
+  }
+  if (sync) return kSyncWord;
+  return stim_.data ? stim_.data(s, link) : 0;
+}
+
+uint32_t Model::link_word(int x, int link) const {
+  for (const LinkFault& fault : stim_.link_faults) {
+    if (fault.kind == LinkFaultKind::kStop && fault.link == link && x >= fault.crossing && x < fault.crossing + fault.arg)
+      return link_word(fault.crossing - 1, link);
+  }
+  const LinkSetup& setup = stim_.links[link];
+  int k = x - setup.delay + (setup.offset == 0 ? 1 : 0) + (setup.strobe_cycle >= 6 ? 1 : 0);
+  if (setup.offset == 0) return sender_word(k, link);
+  return (sender_word(k, link) >> setup.offset) | (sender_word(k + 1, link) << (32 - setup.offset));
+}
+
+bool Model::link_strobe(int x, int link) const {
+  for (const LinkFault& fault : stim_.link_faults) {
+    if (fault.link != link) continue;
+    if (fault.kind == LinkFaultKind::kLostStrobe && fault.crossing == x) return false;
+    if (fault.kind == LinkFaultKind::kStop && x >= fault.crossing && x < fault.crossing + fault.arg) return false;
+  }
+  return true;
+}
+
+int Model::extra_strobe(int x, int link) const {
+  for (const LinkFault& fault : stim_.link_faults) {
+    if (fault.link == link && fault.kind == LinkFaultKind::kExtraStrobe && fault.crossing == x) return fault.arg;
+  }
+  return -1;
+}
+
+uint32_t Model::pins(int x, int cycle, int link) const {
+  while (cycle >= kSlotCycles) {
+    cycle -= kSlotCycles;
+    x++;
+  }
+  return cycle >= stim_.links[link].strobe_cycle ? link_word(x, link) : link_word(x - 1, link);
+}
+
+uint32_t Model::sampled(int x, int cycle, int link) const {
+  uint32_t a = pins(x, cycle + 1, link);
+  uint32_t b = pins(x, cycle + 2, link);
+  uint32_t c = pins(x, cycle + 3, link);
+  return (a & b) | (a & c) | (b & c);
+}
+
+// LANES
+void Model::lane_drop(Lane& lane) {
+  lane.locked = false;
+  lane.has_candidate = false;
+  lane.sync_miss = 0;
+  lane.strobe_miss = 0;
+}
+
+void Model::lane_capture(int link, int x) {
+  Lane& lane = lanes_[link];
+  const LinkSetup& setup = stim_.links[link];
+  auto sync_at = [&](int y) { return y >= 0 && y < static_cast<int>(timebase_.size()) && timebase_[y].sync; };
+
+  if (!lane.locked) {
+    std::vector<int> cycles;
+    if (link_strobe(x, link)) cycles.push_back(setup.strobe_cycle);
+    int extra = extra_strobe(x, link);
+    if (extra >= 0) cycles.push_back(extra);
+    std::sort(cycles.begin(), cycles.end());
+    bool seen = false;
+    for (int cycle : cycles) {
+      uint32_t word = sampled(x, cycle, link);
+      uint64_t window = (uint64_t(word) << 32) | lane.previous;
+      lane.previous = word;
+      int write = x + (cycle >= 6 ? 1 : 0);
+      int rotation = -1;
+      for (int r = 0; r < 32; r++) {
+        if (static_cast<uint32_t>(window >> r) == kSyncWord) {
+          rotation = r;
+          break;
+        }
+      }
+      if (rotation < 0) continue;
+      int delay = -1;
+      for (int d = 0; d < kHistDepth && write - d >= 0; d++) {
+        if (sync_at(write - d)) {
+          delay = d;
+          break;
+        }
+      }
+      if (delay < 0) continue;
+      seen = true;
+      bool repeat = lane.has_candidate && lane.cand_rotation == rotation && lane.cand_delay == delay &&
+                    lane.cand_cycle == cycle && write > lane.cand_write;
+      if (repeat && delay >= timebase_[std::min(write, timebase_size() - 1)].align) {
+        lane.refused = true;
+        lane.cand_write = write;
+      } else if (repeat) {
+        lane.locked = true;
+        lane.refused = false;
+        lane.rotation = rotation;
+        lane.delay = delay;
+        lane.cycle = cycle;
+        lane.lock_sync = write - delay;
+        lane.sync_miss = 0;
+        lane.strobe_miss = 0;
+        lane.has_candidate = false;
+      } else {
+        lane.has_candidate = true;
+        lane.cand_rotation = rotation;
+        lane.cand_delay = delay;
+        lane.cand_cycle = cycle;
+        lane.cand_write = write;
+      }
+    }
+    if (!lane.locked && lane.has_candidate && !seen) {
+      int write = x + (lane.cand_cycle >= 6 ? 1 : 0);
+      if (write > lane.cand_write && sync_at(write - lane.cand_delay)) lane.has_candidate = false;
+    }
+    return;
+  }
+
+  int cycle = lane.cycle;
+  bool strobe = link_strobe(x, link);
+  bool on_cycle = strobe && setup.strobe_cycle == cycle;
+  bool off_cycle = (strobe && setup.strobe_cycle != cycle) || extra_strobe(x, link) >= 0;
+  uint32_t word = sampled(x, cycle, link);
+  uint64_t window = (uint64_t(word) << 32) | lane.previous;
+  lane.previous = word;
+  uint32_t rotated = static_cast<uint32_t>(window >> lane.rotation);
+  int write = x + (cycle >= 6 ? 1 : 0);
+  int sender = write - lane.delay;
+  lane.buffer[sender & (kHistDepth - 1)] = {true, sender, rotated};
+  bool drop = false;
+  if (sync_at(sender)) {
+    if (rotated == kSyncWord) {
+      lane.sync_miss = 0;
+    } else if (++lane.sync_miss >= 2) {
+      counter_event(kCntLockLoss, write);
+      // The check runs at the buffer write, one crossing later for late strobes
+      if (write > x) lane.drop_at = write + 1;
+      drop = write == x;
+    }
+  }
+  if (on_cycle && !off_cycle) {
+    lane.strobe_miss = 0;
+  } else if (++lane.strobe_miss >= 2) {
+    if (!drop && lane.drop_at < 0) counter_event(kCntLockLoss, x);
+    drop = true;
+  }
+  if (drop) {
+    lane_drop(lane);
+    lane.drop_at = -1;
+  }
+}
+
+// DATAPATH
+Frame Model::build_frame(int r) {
+  const Crossing& c = timebase_[r];
+  int s = r - c.align;
+  Frame frame;
+  uint16_t status = 0;
+  bool usable[kLinks] = {};
+  bool lane_down = false;
+  bool lane_err = false;
+  bool stamp_event = false;
+  uint16_t enable = lane_enable_at(r);
+  for (int l = 0; l < kLinks; l++) {
+    const Lane& lane = lanes_[l];
+    if (!((enable >> l) & 1)) continue;
+    if (!lane.locked || s <= lane.lock_sync || s < 0) {
+      lane_down = true;
+      continue;
+    }
+    const Lane::Entry& entry = lane.buffer[s & (kHistDepth - 1)];
+    if (entry.valid && (entry.seq & 0xFF) == (s & 0xFF)) {
+      usable[l] = true;
+    } else {
+      lane_err = true;
+      stamp_event = true;
+    }
+  }
+  if (stamp_event) counter_event(kCntStamp, r);
+
+  std::vector<WeightFault> faults;
+  bool weight_err = false;
+  for (const RingFlip& flip : stim_.flips) {
+    if (flip.read_crossing != r) continue;
+    counter_event(kCntRingRepair, r + 3);
+    weight_err = true;
+    if (c.weight_set >= 0 && flip.bit < 6) {
+      int value = lane_weight(sets_[c.weight_set], flip.lane, flip.mac_cycle);
+      faults.push_back({flip.lane, flip.mac_cycle, sign6_value((value & 0x3F) ^ (1 << flip.bit))});
+    }
+  }
+
+  if (s < 0) {
+    frame.status = kEmpty;
+    seal(frame);
+    return frame;
+  }
+  const Crossing& rec = timebase_[s];
+  frame.tag = static_cast<uint16_t>(rec.bx);
+  if (rec.orbit_err) status |= kOrbitErr;
+  bool reload = c.reload;
+  bool not_loaded = c.weight_set < 0;
+  // NOT_LOADED and RELOAD are never set together: an unloaded convolution
+  // slot gives NOT_LOADED, any other frame touching the window RELOAD
+  if (not_loaded && reload) {
+    bool conv_unloaded = r + 1 < commits_.front().window;
+    not_loaded = conv_unloaded;
+    reload = !conv_unloaded;
+  }
+  if (not_loaded || reload || rec.sync) {
+    status |= kEmpty;
+    if (not_loaded) status |= kNotLoaded;
+    if (reload) status |= kReload;
+    if (rec.sync) status |= kSync;
+    frame.status = status;
+    seal(frame);
+    return frame;
+  }
+
+  std::array<uint32_t, kChannels> value{};
+  bool saturated = false;
+  for (int l = 0; l < kLinks; l++) {
+    if (!usable[l]) continue;
+    uint32_t word = lanes_[l].buffer[s & (kHistDepth - 1)].word;
+    for (int b = 0; b < 4; b++) {
+      uint8_t code = static_cast<uint8_t>(word >> (8 * b));
+      value[4 * l + b] = decode_channel(code);
+      if (code == 0xFF) saturated = true;
+    }
+  }
+  EncoderOut out = run_encoder(value, sets_[c.weight_set], configs_[c.weight_set], faults.empty() ? nullptr : &faults);
+  if (lane_down) status |= kLaneDown;
+  if (lane_err) status |= kLaneErr;
+  if (out.sum == 0) status |= kZeroSum;
+  if (saturated) status |= kSaturated;
+  if (weight_err) status |= kWeightErr;
+  if (c.set_id) status |= kSetId;
+  frame.status = status;
+  frame.anomaly = out.anomaly;
+  frame.latent = out.latent;
+  frame.energy = energy_code(out.sum);
+  seal(frame);
+  if (stim_.keep_traces) traces_[r] = out;
+  return frame;
+}
+
+void Model::step() {
+  int x = ++now_;
+  const Crossing& c = timebase_[x];
+
+  // Lock drops at the start of the crossing, ahead of the aligned read
+  if (x > 0) {
+    uint8_t code = x - 1 < static_cast<int>(stim_.fcmd.size()) ? stim_.fcmd[x - 1] : kFcmdIdle;
+    if (decode_fcmd(code).command == Command::kLinkReset) {
+      for (Lane& lane : lanes_) lane_drop(lane);
+    }
+  }
+  auto ops = lane_ops_.find(x);
+  if (ops != lane_ops_.end()) {
+    for (const auto& op : ops->second) {
+      int base = (op.first & 1) ? 8 : 0;
+      for (int b = 0; b < 8; b++) {
+        int l = base + b;
+        if (l >= kLinks) break;
+        bool bit = (op.second >> b) & 1;
+        if (op.first <= 0x101) {
+          if (!bit && lanes_[l].enabled) lane_drop(lanes_[l]);
+          lanes_[l].enabled = bit;
+        } else if (bit) {
+          lane_drop(lanes_[l]);
+        }
+      }
+    }
+  }
+  for (Lane& lane : lanes_) {
+    if (lane.drop_at == x) {
+      lane_drop(lane);
+      lane.drop_at = -1;
+    }
+    if (lane.locked && lane.delay >= c.align) {
+      lane_drop(lane);
+      lane.refused = true;
+    }
+  }
+
+  // Aligned read
+  Frame frame = build_frame(x);
+  dline_pending_[x + 4] = {x - c.align, frame};
+  if (stim_.keep_traces) read_frames_[x] = frame;
+
+  // Link capture
+  for (int l = 0; l < kLinks; l++) lane_capture(l, x);
+
+  // Delay-line write
+  auto pending = dline_pending_.find(x);
+  if (pending != dline_pending_.end()) {
+    int s = pending->second.first;
+    dline_[s & (kHistDepth - 1)] = {true, s, pending->second.second};
+    dline_pending_.erase(pending);
+  }
+
+  // Output stage for crossing x + 1
+  int out_x = x + 1;
+  int sender = out_x - c.latency;
+  Frame out;
+  out.status = kEmpty | kStamp;
+  if (out_x <= kWarmup) {
+    last_sent_ = sender;
+    sender = -1;
+  } else {
+    out.tag = sender >= 0 ? static_cast<uint16_t>(timebase_[sender].bx) : 0;
+    if (sender > last_sent_) {
+      if (sender > last_sent_ + 1) counter_event(kCntDropped, x);
+      last_sent_ = sender;
+      const DlineEntry& entry = dline_[sender & (kHistDepth - 1)];
+      if (entry.valid && (entry.seq & 0xFF) == (sender & 0xFF)) {
+        out = entry.frame;
+      } else {
+        counter_event(kCntStamp, x);
+      }
+    }
+  }
+  if (out.status == (kEmpty | kStamp)) seal(out);
+  outputs_[out_x] = {sender, out};
+
+  // Lane register view
+  std::array<LaneView, kLinks> view{};
+  for (int l = 0; l < kLinks; l++) {
+    view[l].locked = lanes_[l].locked;
+    view[l].refused = lanes_[l].refused;
+    view[l].delay = static_cast<uint8_t>(lanes_[l].delay);
+    view[l].rotation = static_cast<uint8_t>(lanes_[l].rotation);
+    view[l].cycle = static_cast<uint8_t>(lanes_[l].cycle);
+  }
+  views_.push_back(view);
+  while (views_.size() > 40000) {
+    views_.pop_front();
+    views_first_++;
+  }
+}
+
+Frame Model::take_output(int x, int* sender) {
+  auto it = outputs_.find(x);
+  Frame frame = it->second.second;
+  if (sender) *sender = it->second.first;
+  outputs_.erase(it);
+  return frame;
+}
+
+const EncoderOut* Model::trace(int read_crossing) const {
+  auto it = traces_.find(read_crossing);
+  return it == traces_.end() ? nullptr : &it->second;
+}
+
+const Frame* Model::read_frame(int read_crossing) const {
+  auto it = read_frames_.find(read_crossing);
+  return it == read_frames_.end() ? nullptr : &it->second;
+}
+
+// REGISTER VIEWS
+uint8_t Model::shadow_at(uint16_t addr, int x) const {
+  const std::array<uint8_t, 0x90>* value = &shadow_history_.front().second;
+  for (const auto& entry : shadow_history_) {
+    if (entry.first > x) break;
+    value = &entry.second;
+  }
+  return (*value)[addr];
+}
+
+uint16_t Model::lane_enable_at(int x) const {
+  uint16_t value = 0x0FFF;
+  for (const auto& entry : enable_history_) {
+    if (entry.first > x) break;
+    value = entry.second;
+  }
+  return value;
+}
+
+Expected Model::error_at(int x) const {
+  Expected result;
+  result.value = 0;
+  result.mask = 0xFF;
+  for (int bit = 0; bit < 8; bit++) {
+    int outcomes = 0;
+    bool maybe = false;
+    for (int mode = 0; mode < 4; mode++) {
+      bool event_early = mode & 1;
+      bool clear_early = mode & 2;
+      int last_set = INT_MIN;
+      for (const ErrorEvent& event : error_events_) {
+        if (!((event.bits >> bit) & 1)) continue;
+        int t = event_early ? event.lo : event.hi;
+        if (t > x) continue;
+        if (event.maybe) {
+          maybe = true;
+          continue;
+        }
+        last_set = std::max(last_set, t);
+      }
+      int last_clear = INT_MIN;
+      for (const auto& clear : error_clears_) {
+        int t = clear_early ? clear.first : clear.second;
+        if (t <= x) last_clear = std::max(last_clear, t);
+      }
+      bool value = last_set != INT_MIN && last_set >= last_clear;
+      if (last_set == last_clear && last_set != INT_MIN) outcomes |= 3;
+      outcomes |= value ? 2 : 1;
+    }
+    if (maybe) {
+      // Cleared for sure after every possible fetch-ahead access
+      bool cleared = false;
+      for (const auto& clear : error_clears_) {
+        if (clear.first > x || clear.second > x) continue;
+        bool after_all = true;
+        for (const ErrorEvent& event : error_events_) {
+          if (event.maybe && ((event.bits >> bit) & 1) && event.lo <= x && event.hi >= clear.first) after_all = false;
+        }
+        if (after_all) cleared = true;
+      }
+      if (!cleared) outcomes |= 3;
+    }
+    if (outcomes == 3) result.mask &= static_cast<uint8_t>(~(1u << bit));
+    if (outcomes == 2) result.value |= static_cast<uint8_t>(1u << bit);
+  }
+  return result;
+}
+
+void Model::counter_range(int counter, int a, int b, uint32_t* lo, uint32_t* hi) const {
+  const std::pair<int, int>* last = nullptr;
+  const std::pair<int, int>* before = nullptr;
+  for (const auto& clear : counter_clears_) {
+    if (clear.first <= b) {
+      before = last;
+      last = &clear;
+    }
+  }
+  auto count = [&](int from_exclusive, int to_inclusive) {
+    uint32_t n = 0;
+    for (int e : counter_events_[counter]) {
+      if (e > from_exclusive && e <= to_inclusive) n++;
+    }
+    return std::min<uint32_t>(n, 0xFFFF);
+  };
+  if (!last) {
+    *lo = count(INT_MIN, a - 1);
+    *hi = count(INT_MIN, b);
+    return;
+  }
+  *lo = count(last->second, a - 1);
+  if (last->second >= a) {
+    *lo = 0;
+    *hi = count(before ? before->first - 1 : INT_MIN, b);
+  } else {
+    *hi = count(last->first - 1, b);
+  }
+}
+
+Expected Model::predict_byte(uint16_t addr, int x) const {
+  Expected e;
+  const Crossing& c = timebase_[std::max(0, std::min(x, timebase_size() - 1))];
+  if (x < 0) {
+    e.mask = 0;
+    return e;
+  }
+  auto lane_view = [&](int l) -> const LaneView* {
+    int index = x - views_first_;
+    if (index < 0 || index >= static_cast<int>(views_.size())) return nullptr;
+    return &views_[index][l];
+  };
+  switch (access_of(addr)) {
+    case Access::kUnmapped:
+    case Access::kWriteOnly:
+      e.value = 0;
+      return e;
+    case Access::kShadow:
+      e.value = shadow_at(addr, x);
+      return e;
+    default: break;
+  }
+  if (addr == 0x00) e.value = 0x53;
+  else if (addr == 0x01) e.value = 0x01;
+  else if (addr == 0x03) {
+    e.value = static_cast<uint8_t>((c.pending ? 1 : 0) | (c.loaded ? 2 : 0) | (c.active_bank ? 8 : 0) |
+                                   (c.set_id ? 16 : 0) | (x >= init_done_ ? 32 : 0));
+    e.mask = 0xFB;
+    if (!c.pending_known) e.mask &= static_cast<uint8_t>(~0x01);
+    for (const CommitRecord& rec : commits_) {
+      if (rec.window >= 0 && x >= rec.window - 1 && x <= rec.window + 1) e.mask &= static_cast<uint8_t>(~0x08);
+      if (rec.first >= 0 && x >= rec.window && x <= rec.first + 6) e.mask &= static_cast<uint8_t>(~0x12);
+    }
+    if (x < init_done_) e.mask &= static_cast<uint8_t>(~0x20);
+  } else if (addr == 0x04) {
+    e.value = static_cast<uint8_t>(c.commit_state);
+    e.mask = c.commit_known ? 0x07 : 0x00;
+  } else if (addr == 0x05) {
+    e = error_at(x);
+  } else if (addr == 0x100 || addr == 0x101) {
+    uint16_t enable = lane_enable_at(x);
+    e.value = static_cast<uint8_t>(addr == 0x100 ? enable : enable >> 8);
+  } else if (addr >= 0x110 && addr <= 0x13B) {
+    int l = addr & 0x0F;
+    const LaneView* view = lane_view(l);
+    if (!view) {
+      e.mask = 0;
+      return e;
+    }
+    int group = addr & 0xFF0;
+    if (group == 0x110) {
+      e.value = static_cast<uint8_t>((view->locked ? 1 : 0) | (view->delay << 4));
+      e.mask = view->locked ? 0xF1 : 0x01;
+    } else if (group == 0x120) {
+      e.value = view->rotation;
+      e.mask = view->locked ? 0xFF : 0x00;
+    } else {
+      e.value = view->cycle;
+      e.mask = view->locked ? 0xFF : 0x00;
+    }
+  } else if (addr == 0x140 || addr == 0x141) {
+    e.value = static_cast<uint8_t>(addr == 0x140 ? c.bx : c.bx >> 8);
+  } else if (addr >= 0x142 && addr <= 0x144) {
+    e.value = static_cast<uint8_t>(c.orbit >> (8 * (addr - 0x142)));
+  } else if (addr == 0x148) {
+    e.value = static_cast<uint8_t>(c.latency);
+  } else if (addr == 0x149) {
+    e.value = static_cast<uint8_t>(c.align);
+  } else if (addr == 0x14A || addr == 0x14B) {
+    e.value = static_cast<uint8_t>(addr == 0x14A ? c.orbit_len : c.orbit_len >> 8);
+  } else if (addr >= 0x200 && addr <= 0x20B) {
+    const std::array<uint8_t, 12>* value = &window_history_.front().second;
+    for (const auto& entry : window_history_) {
+      if (entry.first > x) break;
+      value = &entry.second;
+    }
+    e.value = (*value)[addr - 0x200];
+    if (addr == 0x20B) {
+      for (const auto& entry : wstatus_mask_history_) {
+        if (entry.first > x) break;
+        e.mask = entry.second;
+      }
+    }
+  }
+  return e;
+}
+
+Expected Model::predict(uint16_t addr, int x) const { return predict_byte(addr, x); }
+
+bool Model::check_read(const RegRead& read, const std::vector<uint8_t>& seen, std::string* detail) const {
+  std::string first_failure;
+  for (int x = read.lo; x <= read.hi; x++) {
+    bool ok = true;
+    std::string why;
+    for (int i = 0; i < read.count && ok; i++) {
+      uint16_t addr = static_cast<uint16_t>(read.addr + i);
+      char buffer[160];
+      if (is_counter_address(addr)) {
+        int counter = (addr - 0x300) / 2;
+        uint32_t lo = 0;
+        uint32_t hi = 0;
+        counter_range(counter, x, x, &lo, &hi);
+        uint32_t value = seen[i];
+        bool low = (addr & 1) == 0;
+        if (low && i + 1 < read.count) {
+          value |= uint32_t(seen[i + 1]) << 8;
+          i++;
+        } else if (!low) {
+          lo >>= 8;
+          hi >>= 8;
+        } else {
+          lo &= 0xFF;
+          hi &= 0xFF;
+          if (lo > hi) lo = 0;
+        }
+        if (value < lo || value > hi) {
+          ok = false;
+          snprintf(buffer, sizeof buffer, "COUNTER[%d] expected %u..%u seen %u", counter, lo, hi, value);
+          why = buffer;
+        }
+        continue;
+      }
+      Expected e = predict_byte(addr, x);
+      if ((seen[i] ^ e.value) & e.mask) {
+        ok = false;
+        snprintf(buffer, sizeof buffer, "0x%04X expected 0x%02X mask 0x%02X seen 0x%02X", addr, e.value, e.mask, seen[i]);
+        why = buffer;
+      }
+    }
+    if (ok) return true;
+    if (first_failure.empty()) first_failure = why + " (crossing " + std::to_string(x) + ")";
+  }
+  if (detail) *detail = first_failure;
+  return false;
+}
+
+// DIAGNOSIS
+// Search for one lane whose data, taken from a nearby sender crossing or
+// zeroed, turns the predicted frame into the one seen.
+std::string Model::explain(int r, const Frame& seen) const {
+  const Crossing& c = timebase_.at(r);
+  int s = r - c.align;
+  if (c.weight_set < 0 || s < 0) return "";
+  std::array<uint32_t, kLinks> words{};
+  for (int l = 0; l < kLinks; l++) words[l] = sender_word(s, l);
+  auto frame_of = [&](const std::array<uint32_t, kLinks>& w) {
+    std::array<uint32_t, kChannels> value{};
+    for (int l = 0; l < kLinks; l++)
+      for (int b = 0; b < 4; b++) value[4 * l + b] = decode_channel(static_cast<uint8_t>(w[l] >> (8 * b)));
+    EncoderOut out = run_encoder(value, sets_[c.weight_set], configs_[c.weight_set]);
+    return std::make_pair(out.latent, energy_code(out.sum));
+  };
+  std::string found;
+  for (int l = 0; l < kLinks; l++) {
+    for (int d = -3; d <= 4; d++) {
+      std::array<uint32_t, kLinks> w = words;
+      w[l] = d == 4 ? 0 : sender_word(s + d, l);
+      if (d == 0) continue;
+      auto result = frame_of(w);
+      if (result.first == seen.latent && result.second == seen.energy) {
+        found += " lane " + std::to_string(l) + (d == 4 ? " zero" : " from sender " + std::to_string(s + d));
+      }
+    }
+  }
+  return found;
+}
+
+}  // namespace sl

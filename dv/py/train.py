@@ -1,0 +1,223 @@
+"""Trains the small autoencoder in NumPy and writes the integer test cases."""
+
+import argparse
+import pathlib
+
+import numpy as np
+
+import encoder as enc
+
+RNG_SEED = 20261220
+
+
+# SYNTHETIC INPUTS
+def shower_values(rng, count):
+    """Electromagnetic-like showers on the 4 x 12 strip of three tiles, plus noise."""
+    rows, cols = np.mgrid[0:4, 0:12]
+    values = np.zeros((count, 4, 12))
+    kind = rng.random(count)
+    for n in range(count):
+        noise = rng.exponential(40.0, size=(4, 12)) * (rng.random((4, 12)) < 0.3)
+        if kind[n] < 0.1:
+            values[n] = 0.0
+            continue
+        if kind[n] < 0.25:
+            values[n] = noise
+            continue
+        centre_y = rng.uniform(-0.5, 3.5)
+        centre_x = rng.uniform(-0.5, 11.5)
+        width = rng.uniform(0.4, 1.6)
+        energy = 10.0 ** rng.uniform(2.5, 7.3)
+        profile = np.exp(-((rows - centre_y) ** 2 + (cols - centre_x) ** 2) / (2 * width**2))
+        values[n] = energy * profile / profile.sum() + noise
+    # strip column c of row y is tile c // 4, column c % 4
+    tiles = values.reshape(count, 4, 3, 4).transpose(0, 2, 1, 3)
+    return np.minimum(tiles.reshape(count, 48), 4_063_232)
+
+
+def codes_for(rng, count):
+    codes = enc.encode_value(shower_values(rng, count))
+    saturated = rng.random(count) < 0.02
+    codes[saturated, rng.integers(0, 48, saturated.sum())] = 0xFF
+    return codes
+
+
+# FLOAT MODEL
+def im2col():
+    """Index of the padded 3 x 5 x 5 input that feeds each convolution tap."""
+    index = np.zeros((enc.NUM_TILES, 4, 9), dtype=np.int64)
+    for tile in range(enc.NUM_TILES):
+        for position in range(4):
+            oy, ox = divmod(position, 2)
+            for tap in range(9):
+                dy, dx = divmod(tap, 3)
+                index[tile, position, tap] = tile * 25 + (2 * oy + dy) * 5 + (2 * ox + dx)
+    return index
+
+
+def pad_inputs(x):
+    images = x.reshape(-1, enc.NUM_TILES, 4, 4)
+    padded = np.zeros((x.shape[0], enc.NUM_TILES, 5, 5))
+    padded[:, :, :4, :4] = images
+    return padded.reshape(x.shape[0], -1)
+
+
+class Autoencoder:
+    def __init__(self, rng):
+        self.params = {
+            "w1": rng.normal(0, 0.3, (enc.NUM_TILES, enc.NUM_FILTERS, 9)),
+            "b1": np.zeros((enc.NUM_TILES, enc.NUM_FILTERS)),
+            "w2": rng.normal(0, 0.1, (enc.NUM_LATENT, enc.NUM_ACT)),
+            "b2": np.zeros(enc.NUM_LATENT),
+            "w3": rng.normal(0, 0.1, (enc.NUM_CHANNELS, enc.NUM_LATENT)),
+            "b3": np.zeros(enc.NUM_CHANNELS),
+        }
+        self.index = im2col()
+
+    def forward(self, x):
+        p = self.params
+        cols = pad_inputs(x)[:, self.index]                      # (N, 3, 4, 9)
+        pre1 = np.einsum("ntjk,tfk->ntfj", cols, p["w1"]) + p["b1"][None, :, :, None]
+        act1 = np.maximum(pre1, 0).reshape(x.shape[0], -1)      # (N, 96), i = 32t + 4f + j
+        pre2 = act1 @ p["w2"].T + p["b2"]
+        latent = np.maximum(pre2, 0)
+        recon = latent @ p["w3"].T + p["b3"]
+        return cols, pre1, act1, pre2, latent, recon
+
+    def step(self, x, state, rate):
+        p = self.params
+        cols, pre1, act1, pre2, latent, recon = self.forward(x)
+        count = x.shape[0]
+        grad_recon = 2 * (recon - x) / count
+        grads = {"w3": grad_recon.T @ latent, "b3": grad_recon.sum(0)}
+        grad_pre2 = (grad_recon @ p["w3"]) * (pre2 > 0)
+        grads["w2"] = grad_pre2.T @ act1
+        grads["b2"] = grad_pre2.sum(0)
+        grad_pre1 = ((grad_pre2 @ p["w2"]).reshape(pre1.shape)) * (pre1 > 0)
+        grads["w1"] = np.einsum("ntfj,ntjk->tfk", grad_pre1, cols)
+        grads["b1"] = grad_pre1.sum(axis=(0, 3))
+        state["t"] += 1
+        for key, grad in grads.items():
+            state["m"][key] = 0.9 * state["m"][key] + 0.1 * grad
+            state["v"][key] = 0.999 * state["v"][key] + 0.001 * grad**2
+            m_hat = state["m"][key] / (1 - 0.9 ** state["t"])
+            v_hat = state["v"][key] / (1 - 0.999 ** state["t"])
+            p[key] -= rate * m_hat / (np.sqrt(v_hat) + 1e-8)
+        return float(((recon - x) ** 2).mean())
+
+    def train(self, x, rng, epochs=60, batch=128, rate=3e-3):
+        state = {"t": 0, "m": {}, "v": {}}
+        for key, value in self.params.items():
+            state["m"][key] = np.zeros_like(value)
+            state["v"][key] = np.zeros_like(value)
+        loss = 0.0
+        for _ in range(epochs):
+            order = rng.permutation(x.shape[0])
+            for start in range(0, x.shape[0], batch):
+                loss = self.step(x[order[start:start + batch]], state, rate)
+        return loss
+
+
+# QUANTIZATION
+def quantize(model, sample_features):
+    """Integer weights, biases and shifts for features scaled by 2^8."""
+    p = model.params
+    w1_scale = np.abs(p["w1"]).max() / 31.0
+    conv_weight = np.clip(np.round(p["w1"] / w1_scale), -32, 31).astype(np.int64)
+    conv_weight = conv_weight.reshape(enc.NUM_TILES, enc.NUM_FILTERS, 3, 3)
+    conv_bias = np.round(p["b1"].reshape(-1) * 256.0 / w1_scale).astype(np.int64)
+
+    conv = enc.conv_sums(sample_features, conv_weight)
+    peak = max(np.percentile(np.maximum(conv + conv_bias[:, None], 0), 99.5), 1.0)
+    conv_shift = int(np.clip(np.ceil(np.log2(peak / 255.0)), 0, 15))
+    conv_bias = np.clip(conv_bias, -32768, 32767)
+
+    act = np.stack([enc.requant_int(c, conv_bias[:, None], conv_shift, 255).reshape(-1)
+                    for c in conv])
+    w2_scale = np.abs(p["w2"]).max() / 31.0
+    dense_weight = np.clip(np.round(p["w2"] / w2_scale), -32, 31).astype(np.int64)
+    act_scale = 256.0 / w1_scale / 2.0**conv_shift
+    dense_bias = np.round(p["b2"] * act_scale / w2_scale).astype(np.int64)
+    dense = act @ dense_weight.T
+    peak = max(np.percentile(np.maximum(dense + dense_bias, 0), 99.5), 1.0)
+    dense_shift = int(np.clip(np.ceil(np.log2(peak / 511.0)), 0, 15))
+    dense_bias = np.clip(dense_bias, -32768, 32767)
+    return {
+        "norm_scale": 8,
+        "conv_shift": conv_shift,
+        "dense_shift": dense_shift,
+        "conv_weight": conv_weight,
+        "conv_bias": conv_bias,
+        "dense_weight": dense_weight,
+        "dense_bias": dense_bias,
+    }
+
+
+def random_params(rng):
+    return {
+        "norm_scale": int(rng.integers(6, 11)),
+        "conv_shift": int(rng.integers(4, 9)),
+        "dense_shift": int(rng.integers(6, 11)),
+        "conv_weight": rng.integers(-32, 32, (enc.NUM_TILES, enc.NUM_FILTERS, 3, 3)),
+        "conv_bias": rng.integers(-2000, 2000, enc.NUM_CONV),
+        "dense_weight": rng.integers(-32, 32, (enc.NUM_LATENT, enc.NUM_ACT)),
+        "dense_bias": rng.integers(-20000, 20000, enc.NUM_LATENT),
+    }
+
+
+def add_anomaly_settings(params, rng, codes):
+    latents = np.stack([enc.encode_int(c, params)[4] for c in codes[:64]])
+    params["latent_ref"] = np.clip(np.round(latents.mean(0)), 0, 511).astype(np.int64)
+    distances = np.abs(latents - params["latent_ref"]).sum(1)
+    params["threshold"] = int(np.clip(np.percentile(distances, 80), 0, 65535))
+    return params
+
+
+# CASE FILES
+def write_case(directory, params, codes, latency=12, align=4, orbit_len=64):
+    directory.mkdir(parents=True, exist_ok=True)
+    lines = [
+        f"latency {latency}",
+        f"align {align}",
+        f"orbit_len {orbit_len}",
+        f"norm_scale {params['norm_scale']}",
+        f"conv_shift {params['conv_shift']}",
+        f"dense_shift {params['dense_shift']}",
+        f"threshold {params['threshold']}",
+        "conv_bias " + " ".join(str(v) for v in params["conv_bias"]),
+        "dense_bias " + " ".join(str(v) for v in params["dense_bias"]),
+        "latent_ref " + " ".join(str(v) for v in params["latent_ref"]),
+        "# t k dy dx order",
+        "conv_weight " + " ".join(str(v) for v in params["conv_weight"].reshape(-1)),
+        "# g i order",
+        "dense_weight " + " ".join(str(v) for v in params["dense_weight"].reshape(-1)),
+    ]
+    (directory / "network.txt").write_text("\n".join(lines) + "\n")
+    (directory / "crossings.txt").write_text(
+        "\n".join(" ".join(f"{c:02x}" for c in row) for row in codes) + "\n"
+    )
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--out", type=pathlib.Path, required=True)
+    parser.add_argument("--crossings", type=int, default=300)
+    args = parser.parse_args()
+
+    rng = np.random.default_rng(RNG_SEED)
+    train_codes = codes_for(rng, 4000)
+    train_features = np.stack([enc.features_float(c, 8) for c in train_codes]) / 256.0
+    model = Autoencoder(rng)
+    loss = model.train(train_features, rng)
+    print(f"training loss {loss:.5f}")
+
+    sample = np.stack([enc.features_int(c, 8) for c in train_codes[:512]])
+    trained = add_anomaly_settings(quantize(model, sample), rng, train_codes)
+    write_case(args.out / "ae_trained", trained, codes_for(rng, args.crossings))
+    for index in range(2):
+        params = add_anomaly_settings(random_params(rng), rng, train_codes)
+        write_case(args.out / f"ae_random{index}", params, codes_for(rng, args.crossings))
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,781 @@
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <dirent.h>
+#include <fstream>
+#include <functional>
+#include <map>
+#include <memory>
+#include <sstream>
+#include <string>
+#include <vector>
+
+#include "sl_harness.h"
+#include "sl_model.h"
+#include "verilated.h"
+
+using namespace sl;
+
+namespace {
+
+// RANDOM NUMBERS
+uint64_t mix(uint64_t value) {
+  value += 0x9E3779B97F4A7C15ull;
+  value = (value ^ (value >> 30)) * 0xBF58476D1CE4E5B9ull;
+  value = (value ^ (value >> 27)) * 0x94D049BB133111EBull;
+  return value ^ (value >> 31);
+}
+
+struct Random {
+  uint64_t state;
+  explicit Random(uint64_t seed) : state(seed) {}
+  uint64_t next() { return state = mix(state); }
+  int range(int lo, int hi) { return lo + static_cast<int>(next() % uint64_t(hi - lo + 1)); }
+};
+
+// SYNTHETIC SHOWERS
+// Each tile gets at most one shower, centred on a random cell, falling off
+// by two exponent steps per cell of Manhattan distance, over a noise floor.
+uint8_t shower_code(uint64_t seed, int s, int channel, int saturate_per_mille, int empty_per_mille) {
+  uint64_t h = mix(seed ^ (uint64_t(s) * 0x100000001B3ull));
+  if (static_cast<int>(h % 1000) < empty_per_mille) return 0;
+  int tile = channel / 16;
+  int y = (channel % 16) / 4;
+  int x = channel % 4;
+  uint64_t th = mix(h + tile * 7919);
+  int noise = static_cast<int>(mix(th + channel) % 16);
+  uint8_t floor_code = static_cast<uint8_t>(noise < 10 ? 0 : noise - 9);
+  if (th % 10 < 3) return floor_code;
+  int cy = static_cast<int>((th >> 8) % 4);
+  int cx = static_cast<int>((th >> 12) % 4);
+  int peak = 4 + static_cast<int>((th >> 16) % 11);
+  int distance = std::abs(y - cy) + std::abs(x - cx);
+  int exponent = peak - 2 * distance;
+  if (exponent <= 0) return floor_code;
+  if (static_cast<int>((th >> 24) % 1000) < saturate_per_mille && distance == 0) return 0xFF;
+  int mantissa = static_cast<int>(mix(th ^ channel) % 16);
+  return static_cast<uint8_t>((std::min(exponent, 15) << 4) | mantissa);
+}
+
+std::function<uint32_t(int, int)> showers(uint64_t seed, int saturate_per_mille = 0, int empty_per_mille = 20) {
+  return [=](int s, int link) {
+    uint32_t word = 0;
+    for (int b = 0; b < 4; b++)
+      word |= uint32_t(shower_code(seed, s, 4 * link + b, saturate_per_mille, empty_per_mille)) << (8 * b);
+    return word;
+  };
+}
+
+// WEIGHTS AND CONFIGURATION
+Weights random_weights(uint64_t seed, int conv_span = 31, int dense_span = 31) {
+  Random random(seed);
+  Weights weights;
+  for (auto& tile : weights.conv)
+    for (auto& filter : tile)
+      for (auto& row : filter)
+        for (auto& w : row) w = static_cast<int8_t>(random.range(-conv_span, conv_span));
+  for (auto& latent : weights.dense)
+    for (auto& w : latent) w = static_cast<int8_t>(random.range(-dense_span, dense_span));
+  return weights;
+}
+
+FrameConfig random_config(uint64_t seed) {
+  Random random(seed);
+  FrameConfig config;
+  config.norm_scale = 7;
+  config.conv_shift = 5;
+  config.dense_shift = 7;
+  for (auto& b : config.conv_bias) b = static_cast<int16_t>(random.range(-400, 400));
+  for (auto& b : config.dense_bias) b = static_cast<int16_t>(random.range(-3000, 3000));
+  for (auto& r : config.latent_ref) r = static_cast<uint16_t>(random.range(0, 200));
+  config.threshold = 900;
+  return config;
+}
+
+struct Setup {
+  int latency = 16;
+  int align = 8;
+  int orbit_len = 64;
+  FrameConfig config;
+  Weights weights;
+  bool biases = false;        // write thresholds, biases and references too
+  bool early_start = true;    // bring the first window forward with an ORBIT_START
+  int start = 60;
+};
+
+std::vector<uint8_t> le16(int value) { return {static_cast<uint8_t>(value), static_cast<uint8_t>(value >> 8)}; }
+
+void backdoor_weights(Segment& seg, int crossing, int bank, const Weights& weights) {
+  BackdoorWrite write;
+  write.crossing = crossing;
+  write.bank = bank;
+  auto words = bank_words(weights);
+  for (int w = 0; w < kBankWords; w++) write.words.push_back({w, words[w]});
+  seg.stim.backdoor.push_back(write);
+}
+
+void write_config(Segment& seg, int crossing, const Setup& setup) {
+  const FrameConfig& c = setup.config;
+  seg.write(crossing, 0x0010,
+            {static_cast<uint8_t>(setup.latency), static_cast<uint8_t>(setup.align),
+             static_cast<uint8_t>(setup.orbit_len & 0xFF), static_cast<uint8_t>(setup.orbit_len >> 8),
+             static_cast<uint8_t>(c.norm_scale), static_cast<uint8_t>(c.conv_shift), static_cast<uint8_t>(c.dense_shift)});
+  if (!setup.biases) return;
+  seg.write(crossing, 0x0018, le16(c.threshold));
+  std::vector<uint8_t> bytes;
+  for (int16_t b : c.conv_bias) {
+    auto pair = le16(b);
+    bytes.insert(bytes.end(), pair.begin(), pair.end());
+  }
+  seg.write(crossing, 0x0020, bytes);
+  bytes.clear();
+  for (int16_t b : c.dense_bias) {
+    auto pair = le16(b);
+    bytes.insert(bytes.end(), pair.begin(), pair.end());
+  }
+  for (uint16_t r : c.latent_ref) {
+    auto pair = le16(r);
+    bytes.insert(bytes.end(), pair.begin(), pair.end());
+  }
+  seg.write(crossing, 0x0050, bytes);
+}
+
+int landing_hi(const Segment& seg, int op) {
+  const I2cOp& o = seg.i2c.ops()[op];
+  return crossing_of(seg.i2c.bytes()[o.last_byte].fall[8] + kLandMargin);
+}
+
+// Load registers and weights, commit, and return the first crossing from
+// which every lane is locked under the new set.
+int standard_setup(Segment& seg, const Setup& setup) {
+  backdoor_weights(seg, setup.start, 1, setup.weights);
+  write_config(seg, setup.start, setup);
+  int commit = seg.write(setup.start, 0x0002, {0x01});
+  int landed = landing_hi(seg, commit);
+  if (setup.early_start) seg.set_fcmd(landed + 40, kFcmdOrbitStart);
+  Model preview = seg.preview();
+  if (std::getenv("SL_DEBUG")) {
+    for (const std::string& problem : preview.problems()) printf("problem: %s\n", problem.c_str());
+    for (const CommitRecord& rec : preview.commits())
+      printf("commit landed %d..%d armed %d..%d window %d boundary %d first %d pending end %d..%d\n", rec.landed_lo,
+             rec.landed_hi, rec.armed_lo, rec.armed_hi, rec.window, rec.boundary, rec.first, rec.pending_end_lo,
+             rec.pending_end_hi);
+    printf("commit write landed by %d, crossings %d\n", landed, preview.timebase_size());
+  }
+  if (preview.commits().empty() || preview.commits()[0].first < 0) return -1;
+  const CommitRecord& rec = preview.commits()[0];
+  return rec.first + 2 * setup.orbit_len + 24;
+}
+
+void clear_all(Segment& seg, int crossing) { seg.write(crossing, 0x0002, {0x06}); }
+
+std::array<LinkSetup, kLinks> mixed_links(uint64_t seed, int max_delay) {
+  Random random(seed);
+  std::array<LinkSetup, kLinks> links{};
+  for (int l = 0; l < kLinks; l++) {
+    links[l].delay = random.range(0, max_delay);
+    links[l].offset = random.range(0, 31);
+    links[l].strobe_cycle = random.range(0, 10);
+  }
+  return links;
+}
+
+// TESTS
+using TestFn = std::function<std::vector<Segment>(uint64_t)>;
+
+int find_bx(const Model& model, int from, int bx) {
+  for (int x = std::max(0, from); x < model.timebase_size(); x++) {
+    if (model.timebase(x).bx == bx) return x;
+  }
+  return -1;
+}
+
+// Read crossing of a data frame at or after a crossing: not a SYNC sender
+// crossing and not next to an orbit edge.
+int data_read(const Model& model, int from) {
+  for (int r = from; r < model.timebase_size(); r++) {
+    int s = r - model.timebase(r).align;
+    const Crossing& c = model.timebase(s);
+    if (!c.sync && c.bx > 2 && c.bx < c.orbit_len - 3 && model.timebase(r).weight_set >= 0 && !model.timebase(r).reload)
+      return r;
+  }
+  return -1;
+}
+
+void add_flip(Segment& seg, int read, int lane, int mac_cycle, int bit) { seg.stim.flips.push_back({read, lane, mac_cycle, bit}); }
+
+Setup random_setup(uint64_t seed, int latency, int align, int orbit_len) {
+  Setup setup;
+  setup.latency = latency;
+  setup.align = align;
+  setup.orbit_len = orbit_len;
+  setup.weights = random_weights(seed);
+  setup.config = random_config(seed + 1);
+  return setup;
+}
+
+std::vector<Segment> test_smoke(uint64_t seed) {
+  Segment seg;
+  Setup setup = random_setup(seed, 12, 4, 64);
+  seg.stim.links = mixed_links(seed + 2, 3);
+  seg.stim.data = showers(seed + 3);
+  int steady = standard_setup(seg, setup);
+  int op = seg.read(steady, 0x0000, 2);
+  seg.stim.crossings = seg.op_done(op) + 20;
+  return {seg};
+}
+
+// Use case 1: traffic with a lane realignment, early and late ORBIT_START
+// codes and ring repairs, every frame checked at its crossing.
+std::vector<Segment> use_case_1(uint64_t seed, int latency, int align, int max_delay) {
+  Segment seg;
+  Setup setup = random_setup(seed, latency, align, 64);
+  seg.stim.links = mixed_links(seed + 2, max_delay);
+  seg.stim.data = showers(seed + 3, 2, 20);
+  int steady = standard_setup(seg, setup);
+  clear_all(seg, steady);
+  int traffic = seg.op_done(static_cast<int>(seg.i2c.ops().size()) - 1) + 10;
+
+  int realign = seg.write(traffic + 200, 0x0102, {0x20});
+  seg.free_write_op = realign;
+  Model preview = seg.preview();
+  int early = find_bx(preview, seg.op_done(realign) + 300, 20);
+  seg.set_fcmd(early, kFcmdOrbitStart);
+  preview = seg.preview();
+  int late = find_bx(preview, early + 400, 0);
+  seg.set_fcmd(late, kFcmdOrbitStart);
+  preview = seg.preview();
+
+  // Ring repairs: a dense weight bit, a convolution parity bit, a dense parity bit
+  add_flip(seg, data_read(preview, traffic + 50), 14 * 3 + 2, 6, 3);
+  add_flip(seg, data_read(preview, late + 200), 9 * 10 + 4, 1, 6);
+  add_flip(seg, data_read(preview, late + 900), 14 * 7 + 5, 9, 6);
+
+  int end = traffic + 10000;
+  int op = seg.read(end - 2600, 0x0316, 18);  // counters 11 to 19
+  op = seg.read(seg.op_done(op), 0x0110, 12);  // lane states
+  seg.stim.crossings = std::max(end, seg.op_done(op) + 10);
+  return {seg};
+}
+
+std::vector<Segment> test_uc1_l8(uint64_t seed) { return use_case_1(seed, 8, 3, 2); }
+std::vector<Segment> test_uc1_l16(uint64_t seed) { return use_case_1(seed + 100, 16, 8, 7); }
+
+// Fast-command corners: ORBIT_START one crossing early, single-bit and
+// double-bit code errors, and one-sample transients removed by the vote.
+std::vector<Segment> test_fast_commands(uint64_t seed) {
+  Segment seg;
+  Setup setup = random_setup(seed, 12, 4, 64);
+  seg.stim.links = mixed_links(seed + 2, 3);
+  seg.stim.data = showers(seed + 3);
+  int steady = standard_setup(seg, setup);
+  clear_all(seg, steady);
+  int traffic = seg.op_done(static_cast<int>(seg.i2c.ops().size()) - 1) + 10;
+  Model preview = seg.preview();
+  int x = find_bx(preview, traffic, 62);       // one crossing early
+  seg.set_fcmd(x, kFcmdOrbitStart);
+  preview = seg.preview();
+  x = find_bx(preview, x + 100, 63);
+  seg.set_fcmd(x, kFcmdOrbitStart ^ 0x08);    // corrected, on time
+  preview = seg.preview();
+  x = find_bx(preview, x + 20, 30);
+  seg.set_fcmd(x, kFcmdOrbitStart ^ 0x40);    // corrected, early: orbit error
+  seg.set_fcmd(x + 10, kFcmdOrbitStart ^ 0x03);  // detected, ignored
+  seg.set_fcmd(x + 20, 0x01);                 // corrected IDLE
+  seg.set_fcmd(x + 30, 0x87 ^ 0x10);          // corrected to a reserved code
+  seg.set_fcmd(x + 40, kFcmdCounterReset ^ 0x21);  // detected, orbit count kept
+  seg.fcmd_transients.push_back({x + 50, 4, 0x1E});  // ORBIT_START in one sample only
+  seg.fcmd_transients.push_back({x + 60, 6, 0xFF});
+  preview = seg.preview();
+  int y = find_bx(preview, x + 70, 63);
+  seg.set_fcmd(y, kFcmdOrbitStart);
+  seg.fcmd_transients.push_back({y, 5, 0x80});  // one bad sample of a good code
+  int op = seg.read(y + 40, 0x0318, 6);         // counters 12 to 14
+  op = seg.read(seg.op_done(op), 0x0140, 5);    // BX and orbit count
+  seg.stim.crossings = seg.op_done(op) + 10;
+  return {seg};
+}
+
+// Input corners: all-zero sums, saturated channels, a bunch-marker glitch
+std::vector<Segment> test_inputs(uint64_t seed) {
+  Segment seg;
+  Setup setup = random_setup(seed, 10, 5, 64);
+  setup.config.norm_scale = 10;
+  seg.stim.links = mixed_links(seed + 2, 4);
+  seg.stim.data = showers(seed + 3, 300, 150);
+  int steady = standard_setup(seg, setup);
+  clear_all(seg, steady);
+  int traffic = seg.op_done(static_cast<int>(seg.i2c.ops().size()) - 1) + 10;
+  seg.marker_glitches.push_back({traffic + 20, 6});
+  int op = seg.read(traffic + 700, 0x0326, 2);  // counter 19
+  seg.stim.crossings = seg.op_done(op) + 10;
+  return {seg};
+}
+
+// Link corners: single lost and extra strobes, data transients, a missing
+// SYNC once and twice, and a link that stops mid-orbit and comes back.
+std::vector<Segment> test_lock_loss(uint64_t seed) {
+  Segment seg;
+  Setup setup = random_setup(seed, 12, 5, 64);
+  seg.stim.links = mixed_links(seed + 2, 4);
+  for (int l : {1, 4, 7}) seg.stim.links[l].strobe_cycle = 2 + l % 3;
+  seg.stim.data = showers(seed + 3);
+  int steady = standard_setup(seg, setup);
+  clear_all(seg, steady);
+  int traffic = seg.op_done(static_cast<int>(seg.i2c.ops().size()) - 1) + 10;
+  Model preview = seg.preview();
+  auto fault = [&](int crossing, int link, LinkFaultKind kind, int arg = 0, int bit = 0) {
+    seg.stim.link_faults.push_back({crossing, link, kind, arg, bit});
+  };
+  fault(traffic + 10, 1, LinkFaultKind::kLostStrobe);
+  fault(traffic + 30, 4, LinkFaultKind::kExtraStrobe, 9);
+  fault(traffic + 40, 7, LinkFaultKind::kDataTransient, 2, 13);
+  fault(traffic + 41, 7, LinkFaultKind::kDataTransient, 1, 31);
+  int sync = find_bx(preview, traffic + 60, 63);
+  fault(sync, 2, LinkFaultKind::kBadSync);                 // one miss, tolerated
+  int sync2 = find_bx(preview, sync + 200, 63);
+  fault(sync2, 3, LinkFaultKind::kBadSync);
+  fault(sync2 + 64, 3, LinkFaultKind::kBadSync);            // second miss drops lock
+  int stop = find_bx(preview, sync2 + 300, 30);
+  fault(stop, 4, LinkFaultKind::kStop, 5);                  // mid-orbit, two or more misses
+  int op = seg.read(stop + 400, 0x031E, 4);                 // counters 15 and 16
+  op = seg.read(seg.op_done(op), 0x0110, 12);
+  seg.stim.crossings = seg.op_done(op) + 10;
+  return {seg};
+}
+
+std::vector<Segment> orbit_length(uint64_t seed, int orbit_len, bool early) {
+  Segment seg;
+  Setup setup = random_setup(seed, 16, 8, orbit_len);
+  setup.early_start = early;
+  seg.stim.links = mixed_links(seed + 2, 6);
+  seg.stim.data = showers(seed + 3);
+  int steady = standard_setup(seg, setup);
+  Model preview = seg.preview();
+  int last = find_bx(preview, steady, orbit_len - 1);
+  int op = seg.read(last + 30, 0x0148, 4);   // active latency, align, orbit length
+  seg.stim.crossings = std::max(seg.op_done(op), last + 200) + 10;
+  return {seg};
+}
+
+std::vector<Segment> test_orbit_3564(uint64_t seed) { return orbit_length(seed, 3564, false); }
+std::vector<Segment> test_orbit_4081(uint64_t seed) { return orbit_length(seed, 4081, true); }
+std::vector<Segment> test_orbit_min(uint64_t seed) { return orbit_length(seed, 64, true); }
+
+// Resets in mid-traffic, each followed by an access on every port in the
+// first cycle after it ends.
+std::vector<Segment> test_reset_rst_n(uint64_t seed) {
+  Segment first;
+  Setup setup = random_setup(seed, 12, 4, 64);
+  first.stim.links = mixed_links(seed + 2, 3);
+  first.stim.data = showers(seed + 3);
+  int steady = standard_setup(first, setup);
+  first.stim.crossings = steady + 150;
+  first.end_cycle = 4;
+
+  Segment second;
+  second.reset_low = 25;
+  second.first_cycle_access = true;
+  second.stim.links = first.stim.links;
+  second.stim.data = first.stim.data;
+  int op = second.read(-2, 0x0000, 2);  // starts in the release cycle
+  op = second.read(0, 0x0010, 7);
+  op = second.read(0, 0x0148, 4);
+  setup.weights = random_weights(seed + 7);
+  setup.start = second.op_done(op);
+  int again = standard_setup(second, setup);
+  second.stim.crossings = again + 150;
+  return {first, second};
+}
+
+std::vector<Segment> test_reset_link(uint64_t seed) {
+  Segment seg;
+  Setup setup = random_setup(seed, 12, 4, 64);
+  seg.stim.links = mixed_links(seed + 2, 3);
+  seg.stim.links[6] = {2, 9, 0};  // strobe in cycle 0, two crossings of delay
+  seg.stim.data = showers(seed + 3);
+  int steady = standard_setup(seg, setup);
+  clear_all(seg, steady);
+  int traffic = seg.op_done(static_cast<int>(seg.i2c.ops().size()) - 1) + 10;
+  Model preview = seg.preview();
+  // LINK_RESET in the crossing after a SYNC, so that lane 6 sees its SYNC word
+  // in cycle 0 of the first crossing after the code
+  int sync = find_bx(preview, traffic, 63);
+  seg.set_fcmd(sync + 1, kFcmdLinkReset);
+  seg.set_fcmd(sync + 2, kFcmdCounterReset);
+  int op = seg.read(sync + 2, 0x0110, 12);
+  op = seg.read(seg.op_done(op), 0x031E, 2);  // lock losses stay at zero
+  op = seg.read(seg.op_done(op), 0x0116, 1);  // lane 6 relocked a single orbit after the reset
+  op = seg.read(std::max(seg.op_done(op), sync + 72), 0x0110, 12);  // every lane after the first relocks
+  seg.stim.crossings = seg.op_done(op) + 10;
+  return {seg};
+}
+
+std::vector<Segment> test_reset_counter(uint64_t seed) {
+  Segment seg;
+  Setup setup = random_setup(seed, 12, 4, 64);
+  seg.stim.links = mixed_links(seed + 2, 3);
+  seg.stim.data = showers(seed + 3);
+  int steady = standard_setup(seg, setup);
+  Model preview = seg.preview();
+  int x = find_bx(preview, steady + 100, 20);
+  seg.set_fcmd(x, kFcmdCounterReset);
+  seg.set_fcmd(x + 1, kFcmdOrbitStart);  // one crossing after, an orbit error
+  int op = seg.read(x + 1, 0x0142, 3);   // starts in the first crossing after the code
+  seg.stim.crossings = seg.op_done(op) + 10;
+  return {seg};
+}
+
+// Use case 4: new weights and registers over I2C mid-run, applied whole at
+// the next orbit boundary, and shadow writes refused while pending. The orbit
+// is long so that the commit stays pending through two refused writes.
+std::vector<Segment> use_case_4(uint64_t seed, int i2c_words) {
+  Segment seg;
+  Setup setup = random_setup(seed, 14, 6, 3564);
+  seg.stim.links = mixed_links(seed + 2, 5);
+  seg.stim.data = showers(seed + 3);
+  int steady = standard_setup(seg, setup);
+  clear_all(seg, steady);
+  Model preview = seg.preview();
+
+  // New set: the first words over the window, the rest by backdoor
+  Weights next = random_weights(seed + 50, 20, 25);
+  auto words = bank_words(next);
+  int at = seg.op_done(static_cast<int>(seg.i2c.ops().size()) - 1);
+  int shadow = preview.timebase(at).active_bank ? 0 : 1;
+  BackdoorWrite rest;
+  rest.crossing = at;
+  rest.bank = shadow;
+  for (int w = i2c_words; w < kBankWords; w++) rest.words.push_back({w, words[w]});
+  seg.stim.backdoor.push_back(rest);
+  for (int w = 0; w < i2c_words; w++) {
+    std::vector<uint8_t> bytes;
+    for (int b = 0; b < 8; b++) bytes.push_back(static_cast<uint8_t>(words[w] >> (8 * b)));
+    int address = shadow * 256 + w;
+    bytes.push_back(static_cast<uint8_t>(address));
+    bytes.push_back(static_cast<uint8_t>(address >> 8));
+    bytes.push_back(0x01);
+    int op = seg.write(at, 0x0200, bytes);
+    seg.window_checks.push_back(op);
+    at = seg.op_done(op);
+  }
+  // A write to the active bank is refused
+  int op = seg.write(at, 0x0208, {0x00, static_cast<uint8_t>(1 - shadow), 0x01});
+  op = seg.read(seg.op_done(op), 0x020B, 1);
+
+  // New registers
+  Setup next_setup = random_setup(seed + 60, 10, 4, 100);
+  next_setup.config.norm_scale = 9;
+  write_config(seg, seg.op_done(op), next_setup);
+  seg.write(0, 0x0018, le16(next_setup.config.threshold));
+  std::vector<uint8_t> bias;
+  for (int i = 0; i < 6; i++) {
+    auto pair = le16(next_setup.config.conv_bias[i]);
+    bias.insert(bias.end(), pair.begin(), pair.end());
+  }
+  op = seg.write(0, 0x0020, bias);
+
+  // The commit lands just after this orbit's window crossing
+  int base = seg.op_done(op);
+  Segment trial = seg;
+  for (int start = base; start < base + 4000; start += 25) {
+    trial = seg;
+    int commit = trial.write(start, 0x0002, {0x01});
+    Model check = trial.preview();
+    const CommitRecord& rec = check.commits().back();
+    if (check.problems().empty() && check.commits().size() == 2 && rec.window > landing_hi(trial, commit) + 3200) break;
+  }
+  seg = trial;
+  int commit = static_cast<int>(seg.i2c.ops().size()) - 1;
+
+  // Refused while pending: a shadow register and a second commit
+  op = seg.write(landing_hi(seg, commit) + 1, 0x0016, {0x03});
+  op = seg.write(0, 0x0002, {0x01});
+  preview = seg.preview();
+  const CommitRecord& rec = preview.commits().back();
+  if (rec.window < 0 || landing_hi(seg, op) >= rec.window) return {};
+  int after = std::max(seg.op_done(op), rec.pending_end_hi + 2);
+  op = seg.read(after, 0x0003, 3);
+  op = seg.read(seg.op_done(op), 0x0010, 7);
+  op = seg.read(seg.op_done(op), 0x0148, 4);
+  seg.stim.crossings = seg.op_done(op) + 20;
+  return {seg};
+}
+
+std::vector<Segment> test_uc4(uint64_t seed) { return use_case_4(seed, 2); }
+std::vector<Segment> test_uc4_full(uint64_t seed) { return use_case_4(seed, kBankWords); }
+
+// Use case 3 support: a case directory holds the network and the crossings
+bool load_case(const std::string& dir, Setup& setup, std::vector<std::array<uint8_t, kChannels>>& crossings,
+               std::string* error) {
+  std::ifstream net(dir + "/network.txt");
+  std::ifstream data(dir + "/crossings.txt");
+  if (!net || !data) {
+    *error = "missing network.txt or crossings.txt in " + dir;
+    return false;
+  }
+  std::string line;
+  std::map<std::string, std::vector<long>> fields;
+  while (std::getline(net, line)) {
+    if (line.empty() || line[0] == '#') continue;
+    std::istringstream in(line);
+    std::string key;
+    in >> key;
+    long value;
+    while (in >> value) fields[key].push_back(value);
+  }
+  auto need = [&](const char* key, size_t count) {
+    if (fields[key].size() != count) {
+      *error = std::string("field ") + key + " needs " + std::to_string(count) + " values";
+      return false;
+    }
+    return true;
+  };
+  if (!need("latency", 1) || !need("align", 1) || !need("orbit_len", 1) || !need("norm_scale", 1) ||
+      !need("conv_shift", 1) || !need("dense_shift", 1) || !need("threshold", 1) || !need("conv_bias", 24) ||
+      !need("dense_bias", 16) || !need("latent_ref", 16) || !need("conv_weight", 216) || !need("dense_weight", 1536))
+    return false;
+  setup.latency = static_cast<int>(fields["latency"][0]);
+  setup.align = static_cast<int>(fields["align"][0]);
+  setup.orbit_len = static_cast<int>(fields["orbit_len"][0]);
+  setup.config.norm_scale = static_cast<int>(fields["norm_scale"][0]);
+  setup.config.conv_shift = static_cast<int>(fields["conv_shift"][0]);
+  setup.config.dense_shift = static_cast<int>(fields["dense_shift"][0]);
+  setup.config.threshold = static_cast<uint16_t>(fields["threshold"][0]);
+  for (int i = 0; i < kPairs; i++) setup.config.conv_bias[i] = static_cast<int16_t>(fields["conv_bias"][i]);
+  for (int g = 0; g < kLatent; g++) {
+    setup.config.dense_bias[g] = static_cast<int16_t>(fields["dense_bias"][g]);
+    setup.config.latent_ref[g] = static_cast<uint16_t>(fields["latent_ref"][g]);
+  }
+  int n = 0;
+  for (auto& tile : setup.weights.conv)
+    for (auto& filter : tile)
+      for (auto& row : filter)
+        for (auto& w : row) w = static_cast<int8_t>(fields["conv_weight"][n++]);
+  n = 0;
+  for (auto& latent : setup.weights.dense)
+    for (auto& w : latent) w = static_cast<int8_t>(fields["dense_weight"][n++]);
+  while (std::getline(data, line)) {
+    if (line.empty() || line[0] == '#') continue;
+    std::istringstream in(line);
+    std::array<uint8_t, kChannels> codes{};
+    for (int c = 0; c < kChannels; c++) {
+      unsigned value;
+      if (!(in >> std::hex >> value) || value > 0xFF) {
+        *error = "bad channel code in crossings.txt";
+        return false;
+      }
+      codes[c] = static_cast<uint8_t>(value);
+    }
+    crossings.push_back(codes);
+  }
+  if (crossings.empty()) {
+    *error = "no crossings";
+    return false;
+  }
+  return true;
+}
+
+std::vector<Segment> run_case(const std::string& name, uint64_t seed) {
+  Segment seg;
+  Setup setup;
+  std::vector<std::array<uint8_t, kChannels>> crossings;
+  std::string error;
+  if (!load_case("dv/tests/cases/" + name, setup, crossings, &error)) {
+    printf("  %s\n", error.c_str());
+    return {};
+  }
+  setup.biases = true;
+  seg.stim.links = mixed_links(seed + 2, setup.align - 1);
+  seg.stim.keep_traces = true;
+  auto placement = std::make_shared<std::map<int, int>>();
+  auto table = std::make_shared<std::vector<std::array<uint8_t, kChannels>>>(crossings);
+  seg.stim.data = [placement, table](int s, int link) {
+    auto it = placement->find(s);
+    if (it == placement->end()) return 0u;
+    uint32_t word = 0;
+    for (int b = 0; b < 4; b++) word |= uint32_t((*table)[it->second][4 * link + b]) << (8 * b);
+    return word;
+  };
+  int steady = standard_setup(seg, setup);
+  Model preview = seg.preview();
+  int s = steady;
+  for (size_t i = 0; i < crossings.size(); s++) {
+    if (preview.timebase(s).sync) continue;
+    (*placement)[s] = static_cast<int>(i++);
+  }
+  const char* out = std::getenv("TOP_OUT");
+  seg.dump = std::string(out ? out : "build/top/cases") + "/" + name + ".txt";
+
+  // Sender crossing of every case crossing, for the accumulator comparison
+  std::ofstream map(seg.dump + ".map");
+  for (const auto& [sender, index] : *placement) map << sender << ' ' << index << '\n';
+  seg.stim.crossings = s + setup.latency + 10;
+  return {seg};
+}
+
+}  // namespace
+
+// SELF CHECKS OF THE MODEL
+static bool model_self_check() {
+  bool ok = true;
+  auto expect = [&](bool condition, const char* what) {
+    if (!condition) {
+      printf("  model check failed: %s\n", what);
+      ok = false;
+    }
+  };
+
+  // Fast-command table
+  int detected = 0;
+  int corrected = 0;
+  for (int a = 0; a < 16; a++)
+    for (int b = a + 1; b < 16; b++) expect(__builtin_popcount(kFcmdCodewords[a] ^ kFcmdCodewords[b]) >= 4, "codeword distance");
+  for (int byte = 0; byte < 256; byte++) {
+    FcmdDecode d = decode_fcmd(static_cast<uint8_t>(byte));
+    detected += d.detected;
+    corrected += d.corrected;
+  }
+  expect(corrected == 128 && detected == 112, "fast-command decode counts");
+  expect(decode_fcmd(0x1F).command == Command::kOrbitStart && decode_fcmd(0x1F).corrected, "0x1F corrects to ORBIT_START");
+  expect(decode_fcmd(0x1D).detected && decode_fcmd(0x1D).command == Command::kIdle, "0x1D is detected");
+  expect(decode_fcmd(0x2C).command == Command::kLinkReset, "0x2C corrects to LINK_RESET");
+
+  // Channel code and energy
+  expect(decode_channel(0x0F) == 120, "code 0x0F");
+  expect(decode_channel(0x10) == 128, "code 0x10");
+  expect(decode_channel(0xFF) == 4063232, "code 0xFF");
+  expect(energy_code(1023) == 0x3FF && energy_code(1024) == 0x400, "energy at 1024");
+  expect(energy_code(3000) == ((2 << 10) | 476), "energy of 3000");
+
+  // CRC: a lone bit 191 leaves x^191 mod (x^8+x^4+x^3+x^2+1), computed by long division
+  Frame frame;
+  frame.tag = 0x800;
+  FrameWords words = pack_frame(frame);
+  uint32_t remainder = 1;
+  for (int i = 0; i < 183; i++) {
+    remainder <<= 1;
+    if (remainder & 0x100) remainder ^= 0x11D;
+  }
+  remainder <<= 8;
+  for (int i = 15; i >= 8; i--)
+    if (remainder & (1u << i)) remainder ^= 0x11Du << (i - 8);
+  expect(frame_crc(words) == remainder, "CRC of bit 191");
+  seal(frame);
+  words = pack_frame(frame);
+  uint8_t crc = 0;
+  for (int bit = 191; bit >= 0; bit--) {
+    unsigned in = (words[bit / 32] >> (bit % 32)) & 1u;
+    unsigned feedback = ((crc >> 7) & 1u) ^ in;
+    crc = static_cast<uint8_t>(crc << 1);
+    if (feedback) crc ^= 0x1D;
+  }
+  expect(crc == 0, "CRC over a sealed frame is zero");
+
+  // Features: one channel holding the whole sum gives 2^k
+  std::array<uint32_t, kChannels> value{};
+  value[5] = 1024;
+  Weights zero;
+  FrameConfig config;
+  config.norm_scale = 7;
+  EncoderOut out = run_encoder(value, zero, config);
+  expect(out.feature[5] == 128, "single channel at k = 7");
+  config.norm_scale = 8;
+  out = run_encoder(value, zero, config);
+  expect(out.feature[5] == 255, "single channel clamps at k = 8");
+  value[6] = 3 * 1024;  // S = 4096, e = 12, m = 128, R = 256
+  config.norm_scale = 4;
+  out = run_encoder(value, zero, config);
+  expect(out.feature[5] == 4 && out.feature[6] == 12, "two channels at k = 4");
+
+  // Convolution and dense arithmetic on one hand-worked case
+  Weights w;
+  w.conv[0][0][0][0] = 2;
+  w.conv[0][0][1][1] = -1;
+  w.dense[0][0] = 3;
+  config = FrameConfig{};
+  config.norm_scale = 8;
+  config.conv_shift = 1;
+  config.conv_bias[0] = 5;
+  config.dense_bias[0] = -2;
+  value.fill(0);
+  value[0] = 64;  // S = 128, e = 7, R = 256, f = 128
+  value[5] = 64;  // row 1, column 1
+  out = run_encoder(value, w, config);
+  expect(out.feature[0] == 128 && out.feature[5] == 128, "features of two equal channels");
+  expect(out.conv_acc[0][0] == 2 * 128 - 128, "conv accumulator");
+  expect(out.act[0] == 67, "activation rounding of 133 >> 1");
+  expect(out.latent[0] == 3 * 67 - 2, "dense layer");
+
+  // SECDED and weight layout
+  Code72 code = secded72_encode(0x0123456789ABCDEFull);
+  bool single = false;
+  bool twice = false;
+  Code72 hit = code;
+  hit.low ^= 1ull << 17;
+  expect(secded72_decode(hit, &single, &twice) == 0x0123456789ABCDEFull && single && !twice, "SECDED single");
+  hit.low ^= 1ull << 40;
+  secded72_decode(hit, &single, &twice);
+  expect(twice, "SECDED double");
+  Weights random = random_weights(11);
+  auto bank = bank_words(random);
+  Weights back = weights_from_words(bank);
+  expect(std::memcmp(&back, &random, sizeof back) == 0, "weight words round trip");
+  expect((bank[0] >> 60) == 0, "word bits 63:60 zero");
+  return ok;
+}
+
+int main(int argc, char** argv) {
+  std::map<std::string, TestFn> tests = {
+      {"smoke", test_smoke},
+      {"uc1_l8_a3", test_uc1_l8},
+      {"uc1_l16", test_uc1_l16},
+      {"fast_commands", test_fast_commands},
+      {"inputs", test_inputs},
+      {"lock_loss", test_lock_loss},
+      {"orbit_3564", test_orbit_3564},
+      {"orbit_4081", test_orbit_4081},
+      {"orbit_min", test_orbit_min},
+      {"reset_rst_n", test_reset_rst_n},
+      {"reset_link", test_reset_link},
+      {"reset_counter", test_reset_counter},
+      {"uc4", test_uc4},
+      {"uc4_full", test_uc4_full},
+  };
+  if (argc < 2) {
+    printf("usage: %s <test> [seed] [+verilator+...]\n", argv[0]);
+    return 2;
+  }
+  std::string name = argv[1];
+  uint64_t seed = argc > 2 && argv[2][0] != '+' ? std::strtoull(argv[2], nullptr, 0) : 1;
+  if (name == "model_self") {
+    bool ok = model_self_check();
+    printf("%s %s\n", ok ? "PASS" : "FAIL", name.c_str());
+    return ok ? 0 : 1;
+  }
+  if (name == "list") {
+    printf("model_self\n");
+    for (const auto& test : tests) printf("%s\n", test.first.c_str());
+    return 0;
+  }
+  std::vector<Segment> segments;
+  if (name.compare(0, 5, "case:") == 0) {
+    segments = run_case(name.substr(5), seed);
+  } else {
+    auto it = tests.find(name);
+    if (it == tests.end()) {
+      printf("FAIL %s (unknown test)\n", name.c_str());
+      return 1;
+    }
+    segments = it->second(seed);
+  }
+  if (segments.empty()) {
+    printf("FAIL %s (the plan could not be built)\n", name.c_str());
+    return 1;
+  }
+  Harness harness(std::move(segments), name, seed, argc, argv);
+  for (int i = 1; i < argc; i++) {
+    if (std::strncmp(argv[i], "+assert_delay=", 14) == 0) harness.set_assert_delay(std::atoll(argv[i] + 14));
+  }
+  return harness.run() ? 0 : 1;
+}
