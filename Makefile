@@ -47,5 +47,37 @@ synth:
 		SL_ROOT=$(CURDIR) WORK_HOME=$(CURDIR)/$(SYN_DIR) NUM_CORES=$(JOBS) synth
 	NETLIST=$$(ls $(SYN_DIR)/results/asap7/shoreline/base/1_2_yosys.v) SL_ROOT=$(CURDIR) \
 		sta -no_init -exit syn/sta.tcl | tee $(SYN_DIR)/timing.rpt
+	@# Every triplicated register must keep three copies of equal size in the netlist.
+	@grep DFF $(SYN_DIR)/results/asap7/shoreline/base/1_2_yosys.v \
+		| grep -oE 'g_copy\[[012]\]\.copy_q' | sort | uniq -c | tee $(SYN_DIR)/copies.txt
+	@test $$(awk '{print $$1}' $(SYN_DIR)/copies.txt | sort -u | wc -l) -eq 1
+	@test $$(wc -l < $(SYN_DIR)/copies.txt) -eq 3
 
 include dv/top/top.mk
+
+# PLANTED TEST BUGS
+# The table was drawn once with mutants-draw and is only ever extended.
+MUTANT_CONTROL := rtl/sl_timing.sv rtl/timing/sl_slot_count.sv rtl/timing/sl_commit_seq.sv \
+	rtl/timing/sl_fcmd_decode.sv rtl/timing/sl_xing_hist.sv rtl/sl_link_align.sv \
+	rtl/align/sl_align_lock.sv rtl/sl_weight_store.sv rtl/store/sl_weight_loader.sv \
+	rtl/store/sl_weight_scrub.sv rtl/sl_slow_ctrl.sv rtl/slow/sl_i2c_filter.sv \
+	rtl/slow/sl_i2c_target.sv rtl/slow/sl_regfile.sv rtl/slow/sl_counters.sv \
+	rtl/slow/sl_weight_window.sv rtl/sl_frame_builder.sv rtl/frame/sl_frame_out.sv rtl/sl_mac_array.sv
+MUTANT_DATAPATH := rtl/sl_unpack_norm.sv rtl/norm/sl_csa_tree.sv rtl/norm/sl_norm_clamp.sv \
+	rtl/norm/sl_norm_decode.sv rtl/norm/sl_norm_mult.sv rtl/norm/sl_norm_sum.sv \
+	rtl/mac/sl_act_buffer.sv rtl/mac/sl_conv_requant.sv rtl/mac/sl_mac_lane.sv rtl/mac/sl_mac_tree.sv \
+	rtl/mac/sl_weight_ring.sv rtl/align/sl_align_lane.sv rtl/align/sl_sync_search.sv \
+	rtl/frame/sl_crc8.sv rtl/frame/sl_delay_line.sv rtl/frame/sl_frame_pack.sv \
+	rtl/frame/sl_l1_distance.sv rtl/frame/sl_requant.sv
+MUTANT_TESTS := rtl/sl_timing.sv=unit-timing rtl/timing=unit-timing rtl/sl_link_align.sv=unit-align \
+	rtl/align=unit-align rtl/sl_unpack_norm.sv=unit-norm rtl/norm=unit-norm rtl/sl_mac_array.sv=unit-mac \
+	rtl/mac=unit-mac rtl/sl_weight_store.sv=unit-store rtl/store=unit-store \
+	rtl/sl_frame_builder.sv=unit-frame rtl/frame=unit-frame rtl/sl_slow_ctrl.sv=unit-slow rtl/slow=unit-slow
+MUTANT_JOBS ?= 4
+
+mutants-draw:
+	python3 dv/mutants/draw.py --control $(MUTANT_CONTROL) --datapath $(MUTANT_DATAPATH) \
+		--count 30 --table dv/mutants/mutants.tsv --test $(MUTANT_TESTS)
+
+mutants:
+	python3 dv/mutants/run.py --table dv/mutants/mutants.tsv --work $(BUILD)/mutants --jobs $(MUTANT_JOBS)

@@ -23,7 +23,10 @@ OPERATORS = [
     ("drop-not", r"!(?=[\w(])", ""),
 ]
 
-TABLE_HEADER = "id\tclass\tfile\tline\toperator\told\tnew\ttest\n"
+TABLE_HEADER = (
+    "# Deliberate test bugs. Each row is applied to a copy of the tree, never to the product.\n"
+    "id\tclass\tfile\tline\toperator\told\tnew\ttest\n"
+)
 
 
 def candidate_lines(path):
@@ -78,7 +81,9 @@ def main():
 
     tests = dict(pair.split("=", 1) for pair in args.test)
     rows = []
-    existing = args.table.read_text().splitlines()[1:] if args.table.exists() else []
+    existing = []
+    if args.table.exists():
+        existing = [r for r in args.table.read_text().splitlines() if r and not r.startswith("#")][1:]
     taken = {tuple(r.split("\t")[2:4]) for r in existing}
     next_id = len(existing) + 1
     for kind, files in (("control", args.control), ("datapath", args.datapath)):

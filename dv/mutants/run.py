@@ -1,6 +1,7 @@
 """Applies each planted test bug of the mutant table to a copy of the tree and runs its test."""
 
 import argparse
+import concurrent.futures
 import pathlib
 import shutil
 import subprocess
@@ -33,7 +34,11 @@ def run_row(row, root, work, timeout):
     lines = target.read_text().splitlines(keepends=True)
     index = int(line) - 1
     if index >= len(lines) or lines[index].strip() != old:
-        return "line-gone"
+        # The line may have moved; it is still the mutant if its text is unique.
+        matches = [i for i, text in enumerate(lines) if text.strip() == old]
+        if len(matches) != 1:
+            return "line-gone"
+        index = matches[0]
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + new + "\n"
     target.write_text("".join(lines))
@@ -59,10 +64,12 @@ def main():
     parser.add_argument("--work", type=pathlib.Path, required=True)
     parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("--only", nargs="*", default=[])
+    parser.add_argument("--jobs", type=int, default=4)
     args = parser.parse_args()
 
     root = pathlib.Path.cwd()
-    rows = [r.split("\t") for r in args.table.read_text().splitlines()[1:] if r.strip()]
+    lines = [r for r in args.table.read_text().splitlines() if r.strip() and not r.startswith("#")]
+    rows = [r.split("\t") for r in lines[1:]]
     waived = {}
     waiver_file = args.table.with_name("waivers.tsv")
     if waiver_file.exists():
@@ -70,15 +77,18 @@ def main():
             ident, reason = entry.split("\t", 1)
             waived[ident] = reason
 
-    results = []
-    for row in rows:
-        if args.only and row[0] not in args.only:
-            continue
+    selected = [row for row in rows if not args.only or row[0] in args.only]
+
+    def evaluate(row):
         if not row[7].strip():
-            results.append((row[0], "no-test"))
-        else:
-            results.append((row[0], run_row(row, root, args.work, args.timeout)))
-        print(f"{results[-1][0]} {results[-1][1]}", flush=True)
+            return row[0], "no-test"
+        return row[0], run_row(row, root, args.work, args.timeout)
+
+    results = []
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for ident, result in pool.map(evaluate, selected):
+            results.append((ident, result))
+            print(f"{ident} {result}", flush=True)
 
     killed = sum(1 for _, r in results if r == "killed")
     accepted = sum(1 for i, r in results if r == "survived" and i in waived)
