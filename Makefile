@@ -9,9 +9,27 @@ UNITS := prim align norm mac store timing frame slow
 VL_UNIT_FLAGS := --binary --timing --assert -Wall -Wno-fatal -Wno-DECLFILENAME \
 	--x-assign unique --x-initial unique -O2 -j $(JOBS)
 
-.PHONY: all lint elab test unit $(addprefix unit-,$(UNITS)) clean
+.PHONY: all ci lint elab test unit $(addprefix unit-,$(UNITS)) encoder-check regs-check gen-check \
+	formal synth mutants mutants-draw clean
 
-all: lint elab test
+all: ci
+
+# CONTINUOUS INTEGRATION
+ci:
+	$(MAKE) lint
+	$(MAKE) elab
+	$(MAKE) gen-check regs-check
+	$(MAKE) -j 4 unit
+	$(MAKE) top-test TOP_JOBS=6
+	$(MAKE) encoder-check
+	$(MAKE) formal
+	$(MAKE) mutants
+
+test:
+	$(MAKE) gen-check regs-check
+	$(MAKE) -j 4 unit
+	$(MAKE) top-test
+	$(MAKE) encoder-check
 
 # UNIT TESTBENCHES
 # Each testbench lists its RTL in dv/unit/<unit>/files.f and prints "<tb>: PASS".
@@ -24,6 +42,22 @@ $(addprefix unit-,$(UNITS)): unit-%:
 		|| { tail -40 $(BUILD)/unit/$*/build.log; exit 1; }
 	$(BUILD)/unit/$*/tb +verilator+rand+reset+2 +verilator+seed+7 | tee $(BUILD)/unit/$*/run.log
 	@grep -q "tb_sl_$*: PASS" $(BUILD)/unit/$*/run.log
+
+# CHECKS OF GENERATED AND SHARED FILES
+gen-check:
+	python3 rtl/gen/gen_recip.py --check
+
+regs-check:
+	python3 dv/sw/check_regs.py
+
+# ENCODER AGAINST ONNXRUNTIME AND FLOATING POINT (after the case tests)
+encoder-check:
+	python3 dv/py/check_encoder.py --out $(BUILD)/top/cases
+
+# FORMAL PROOFS
+formal:
+	@mkdir -p $(BUILD)/formal
+	cd dv/formal && sby -f -d $(abspath $(BUILD))/formal/tmr_reg sl_tmr_reg.sby
 
 clean:
 	rm -rf $(BUILD)

@@ -1,0 +1,129 @@
+Verification
+============
+
+The block has one transaction-level reference model (``dv/model``), written
+from the interface specification without reading the RTL. A C++ Verilator
+harness (``dv/top``) drives ``sl_top`` through its ports with a PLL model, 12
+link models, a fast-command model and an I2C controller model, and a
+scoreboard compares every output frame with the model at its crossing. The
+hardest units also have a SystemVerilog testbench of their own, each with a
+model of the unit written from the specification. Every test runs on a fixed
+seed, from random initial state (``+verilator+rand+reset+2``) and with
+assertions on.
+
+Unit testbenches
+----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Unit
+     - Main checks
+   * - ``unit-prim``
+     - building blocks
+     - SEC-DED codec at four widths with single and double flips, the
+       triplicated register under upsets, the concurrent form of the
+       triplicated-register proof
+   * - ``unit-timing``
+     - ``sl_timing``
+     - slot start from the marker, fast-command correction and detection,
+       orbit errors, crossing history, commit sequencing in the normal case,
+       with an early orbit start while armed and while loading, with a late
+       loader, a check failure and a load failure
+   * - ``unit-align``
+     - ``sl_link_align``
+     - lock after two orbits with the sender's delay, rotation and cycle,
+       refused lock, lost and extra strobes, one and two missing SYNC words,
+       LINK_RESET, single-lane realign, a change of ``A``, buffer upsets
+   * - ``unit-norm``
+     - ``sl_unpack_norm``
+     - every feature, energy and flag against the formulas, every ``k``,
+       zero and saturated sums, the configuration switch at ``x_0``
+   * - ``unit-mac``
+     - ``sl_mac_array``
+     - convolution sums and dense accumulators against the formulas, ring
+       parity failures and their repair, slot-state merging, the
+       configuration switch, multiplier utilization
+   * - ``unit-store``
+     - ``sl_weight_store``
+     - zero initialization, loader delivery of all 253 words, repair timing
+       and dropping after a bank swap, port arbitration, scrubber
+       write-back and its cancellation, double errors in check and load
+   * - ``unit-frame``
+     - ``sl_frame_builder``
+     - requantization, L1, anomaly, CRC, empty frames, warm-up, the gap and
+       drop rules when ``L`` changes, delay-line upsets
+   * - ``unit-slow``
+     - ``sl_slow_ctrl``
+     - I2C protocol and timing, every register's reset value and access,
+       commit validation, refused shadow writes, the weight window,
+       counters, spike filtering, reset in the middle of a transfer
+
+Top-level tests
+---------------
+
+``make top-test`` runs these through ``sl_top``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it exercises
+   * - ``model_self``
+     - the model against hand-computed values (fast-command table, channel
+       code, energy, CRC)
+   * - ``uc1_l8_a3``, ``uc1_l16``
+     - use case 1: 10,000 crossings of traffic with a single-lane realign,
+       an early and a late ORBIT_START and three ring repairs, at ``L = 8,
+       A = 3`` and at ``L = 16``
+   * - ``fast_commands``
+     - ORBIT_START one crossing early, single-bit and double-bit code
+       errors, one-sample transients
+   * - ``inputs``
+     - all-zero sums, saturated channels, a bunch-marker glitch
+   * - ``lock_loss``
+     - lost and extra strobes, data transients, one and two missing SYNC
+       words, a link that stops mid-orbit and comes back
+   * - ``orbit_min``, ``orbit_3564``, ``orbit_4081``
+     - orbit lengths of 64, 3,564 and 4,081 crossings
+   * - ``reset_rst_n``, ``reset_link``, ``reset_counter``
+     - each reset alone in mid-traffic, then an access on every port in the
+       first cycle after it
+   * - ``uc4``
+     - use case 4: new weights and registers over I2C during traffic, applied
+       at the next orbit boundary, no frame mixing two sets, shadow writes
+       refused while pending
+   * - ``case:<name>``
+     - the encoder cases of ``dv/tests/cases``, latent codes bit-exact
+       against the model
+
+Encoder checks
+--------------
+
+``make encoder-check`` reads the convolution and dense accumulators that the
+case tests recorded from the RTL. onnxruntime runs the same integer weights
+through ``ConvInteger`` and ``MatMulInteger`` on features computed from the
+specification's formula, and every accumulator must match. The latent codes
+are also compared with a floating-point encoder. The cases are synthetic
+showers and noise from ``dv/py/train.py``, with the weights of a small
+autoencoder it trains in NumPy and two random weight sets.
+
+Formal proofs
+-------------
+
+``make formal`` runs SymbiYosys. The triplicated-register proof shows with
+``abc pdr`` (unbounded) that the voted output of ``sl_tmr_reg`` never differs
+from an unprotected reference under any single-copy upset, and that the
+copies agree again one cycle after the upset. The same properties are
+concurrent assertions in ``dv/formal/sl_tmr_reg_fv.sv`` and run in Verilator
+under random upsets in ``unit-prim``.
+
+Planted bugs
+------------
+
+``dv/mutants/mutants.tsv`` holds 30 deliberate one-line test bugs, drawn
+with ``shuf`` across the units by ``dv/mutants/draw.py`` (15 in control
+logic, 15 in the datapath), each with the operator that made it and the test
+that must catch it. ``make mutants`` applies each to a copy of the tree and
+runs its test. A build error or a wall-clock time-out is not a kill.
