@@ -1,0 +1,186 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had no part in it
+and got only the requirements and the plan. They worked concrete cases
+through it and reported faults they could show. A second review of the
+plan added six more cases. Each row gives the failing case, its severity,
+what the design does about it and the test or run that covers it.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix or reason
+     - Covered by
+   * - DR-1
+     - Buffers addressed by BX tag: with N mod 16 small, tag N-r and the
+       next orbit's tag 0 share an entry, and an early or late ORBIT_START
+       makes ``now - L`` skip or repeat a tag.
+     - serious
+     - A triplicated crossing sequence counter that no fast command touches
+       addresses and stamps the alignment buffers and the delay line. BX is
+       payload only.
+     - ``uc1_l8_a3``, ``uc1_l16``, ``fast_commands``, ``orbit_4081``
+   * - DR-2
+     - The SYNC word is decoded as channel energies and can raise the
+       anomaly flag with a clean status.
+     - serious
+     - The SYNC crossing is marked from the crossing history, and its frame
+       is sent empty with ``SYNC``.
+     - every top-level test (the SYNC frame of each orbit is compared)
+   * - DR-3
+     - New biases and shifts applied to frames still computed with old
+       weights.
+     - serious
+     - Each point of use switches when the first new-set frame reaches it.
+     - ``uc4``, and the switch checks of ``unit-norm``, ``unit-mac``, ``unit-frame``
+   * - DR-4
+     - Two rings per lane repaired from the ring of the other set.
+     - serious
+     - One ring per lane, repairs only from the SRAM bank of the ring's
+       set, dropped when the bank roles changed.
+     - ``unit-store`` (repair dropped after a bank swap)
+   * - DR-5
+     - Two rings per lane cost more flops than triplicating the weights.
+     - serious
+     - One ring per lane, 17,248 flops, with a reload window for commits.
+     - by construction (224 x 11 x 7 ring flops in ``sl_mac_array``)
+   * - DR-6
+     - Rings switched at the predicted wrap while words were still old.
+     - serious
+     - The first new-set frame is the first after the loader finishes.
+       Frames in between are empty with ``RELOAD``.
+     - ``unit-timing`` (late loader, early orbit start while loading)
+   * - DR-7
+     - Shadow writes reopened before every point of use had switched, and
+       the shadow bank held the set before last.
+     - serious
+     - The commit stays pending until the last point of use switched and
+       the new active bank was copied to the shadow bank.
+     - ``unit-timing`` (Copy waits for both), ``uc4`` (refused writes)
+   * - DR-8
+     - A scrub write-back of stale data overwrote a software write.
+     - serious
+     - A pending write-back is cancelled when another write hits its
+       address.
+     - ``unit-store`` (window write against a pending write-back)
+   * - DR-9
+     - Two 32-bit adds per stage do not fit 2.27 ns.
+     - serious
+     - Multi-operand sums are carry-save with one carry-propagate add per
+       stage.
+     - ``make synth`` timing report
+   * - DR-10
+     - The MAC budget counted operand issue only.
+     - minor
+     - Every stage is counted in the microarchitecture note, and P is 5.
+     - every top-level test checks ``t + L`` with no tolerance
+   * - DR-11
+     - Context flops steered lasting state.
+     - serious
+     - Commit state is triplicated to each point of use, and buffer
+       addresses and stamps come from the triplicated counters.
+     - ``unit-norm``, ``unit-mac``, ``unit-frame`` (one switch copy missing or stray)
+   * - DR-12
+     - One reset synchronizer fed every copy, and one registered
+       fast-command decode could fake a resync.
+     - serious
+     - Three reset synchronizers, one per copy, and the fast command is
+       voted from three sample registers and decoded into each copy.
+     - ``unit-timing``, ``fast_commands`` (one-sample transients)
+   * - DR-13
+     - Stale alignment-buffer entries read as this crossing's data.
+     - serious
+     - Stamp and valid bit per entry, lock refused while ``D >= A``, and
+       capture at the locked cycle.
+     - ``unit-align`` (refused lock, stamp errors), ``lock_loss``
+   * - DR-14
+     - A ring flip spoils a frame, and Hamming ring words were asked for.
+     - serious
+     - Not adopted. The requirements fix parity rings reloaded before the
+       next slot. A ring flip spoils at most the frame computed with it,
+       and that frame is flagged.
+     - ``uc1_l8_a3``, ``uc1_l16`` (ring flips), ``unit-mac``
+   * - DR-15
+     - A double-error word could be delivered with fresh parity.
+     - minor
+     - A double-error word is never delivered. It is counted and flagged.
+     - ``unit-store`` (double error met by the loader)
+   * - DR-16
+     - Random power-up SRAM contents saturate the error counters.
+     - minor
+     - The store writes both banks with zero codewords after reset.
+     - ``unit-store`` (zero words after reset)
+   * - DR-17
+     - A flip in the I2C target's shift or address register stores a wrong
+       configuration.
+     - minor
+     - The target's state, shift and address registers are triplicated.
+     - by construction; no upset has been injected into the target yet
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix or reason
+     - Covered by
+   * - DR-18
+     - Synthesis merges the three copies of every triplicated register,
+       because the three reset synchronizers are identical and so are the
+       copies' next-state logic. The netlist then has no redundancy.
+     - serious
+     - The reset synchronizers are kept as separate modules in synthesis,
+       so every copy has its own reset net and cannot be merged. ``make
+       synth`` counts the copies left in the netlist (2,954 flops in each of
+       the three). Upsets have not been injected into the netlist.
+     - ``make synth``
+   * - DR-19
+     - One flipped bit in the SYNC word drops a lane for two orbits.
+     - serious
+     - A lane drops lock only when SYNC is missing on two consecutive
+       orbits. The miss flag is triplicated.
+     - ``lock_loss``, ``unit-align``
+   * - DR-20
+     - The slot phase depends on how the reset release resolves, and may
+       differ by a cycle between resets.
+     - serious
+     - The PLL supplies ``bx_marker``. The first slot starts on a marker,
+       after two markers 11 cycles apart.
+     - ``unit-timing`` (marker pairs, stray and missing markers), ``inputs``
+   * - DR-21
+     - A flip in the weight delivery path loads a wrong word with good
+       parity into ten rings.
+     - serious
+     - The bus valid, group and SRAM address are triplicated and voted at
+       each ring group. Ring parity is generated from the decoder output
+       before any register.
+     - ``unit-mac`` (one bus copy corrupted), ``unit-store`` (bus parity)
+   * - DR-22
+     - A commit never completes when orbit starts come before BX reaches
+       the window.
+     - serious
+     - An orbit error that brings BX to 0 while the commit is armed starts
+       the window there.
+     - ``unit-timing`` (early orbit start while armed)
+   * - DR-23
+     - A double error in the new bank either mixes two sets or blocks the
+       commit.
+     - serious
+     - The shadow bank is checked before the swap and the commit refused
+       on a double error. A double error met by the loader ends the commit
+       with ``LOAD_FAIL``, frames become ``NOT_LOADED`` and shadow writes
+       reopen.
+     - ``unit-store``, ``unit-timing`` (check and load failures)
