@@ -58,6 +58,7 @@ encoder-check:
 formal:
 	@mkdir -p $(BUILD)/formal
 	cd dv/formal && sby -f -d $(abspath $(BUILD))/formal/tmr_reg sl_tmr_reg.sby
+	cd dv/formal && sby -f -d $(abspath $(BUILD))/formal/strobe sl_strobe.sby
 
 clean:
 	rm -rf $(BUILD)

@@ -112,12 +112,23 @@ autoencoder it trains in NumPy and two random weight sets.
 Formal proofs
 -------------
 
-``make formal`` runs SymbiYosys. The triplicated-register proof shows with
-``abc pdr`` (unbounded) that the voted output of ``sl_tmr_reg`` never differs
-from an unprotected reference under any single-copy upset, and that the
-copies agree again one cycle after the upset. The same properties are
-concurrent assertions in ``dv/formal/sl_tmr_reg_fv.sv`` and run in Verilator
-under random upsets in ``unit-prim``.
+``make formal`` runs two SymbiYosys proofs, both unbounded (``abc pdr``).
+
+- ``sl_tmr_reg``: the voted output never differs from an unprotected
+  reference under any single-copy upset, and the copies agree again one
+  cycle after the upset.
+- Output strobe: with the real slot counter (``sl_slot_count``) driving the
+  real output stage (``sl_frame_out``), ``out_strobe`` fires exactly 11
+  cycles after the previous one and never leaves a longer gap, whatever bit
+  of one copy of the cycle, sequence or run state flips in any cycle (never
+  two cycles running). Because the phase register takes its next state from
+  the voted value, a flip in one copy shows on that copy's output for one
+  cycle only, which is where the harness applies it.
+
+Both harnesses (``dv/formal``) carry the same properties as concurrent
+assertions, and ``unit-prim`` runs them in Verilator under random upsets.
+Both proofs were checked against planted faults (a voter that follows one
+copy, an extra strobe cycle), which they reject.
 
 Planted bugs
 ------------

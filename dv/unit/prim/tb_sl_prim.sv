@@ -109,6 +109,39 @@ module tb_sl_prim;
 
   always @(posedge clk) fv_flipped_q <= (fv_flip != 0);
 
+  // STROBE PROOF HARNESS UNDER RANDOM TICK UPSETS
+  logic marker = 1'b0;
+  logic [1:0] st_victim;
+  sl_pkg::sl_tick_t st_flip;
+  logic st_flipped_q = 1'b0;
+  int marker_count = 0;
+
+  sl_strobe_fv u_strobe_fv (
+      .clk_i(clk),
+      .rst_ni(rst_n[0]),
+      .bx_marker_i(marker),
+      .cmd_i(sl_pkg::CmdNone),
+      .orbit_len_i(12'd64),
+      .align_i(4'd4),
+      .victim_i(st_victim),
+      .flip_i(st_flip),
+      .out_seq_i('0),
+      .out_xrec_i('0),
+      .out_warm_i('0),
+      .entry_i('0),
+      .single_i(1'b0),
+      .double_i(1'b0)
+  );
+
+  always @(negedge clk) begin
+    marker_count = (marker_count + 1) % 11;
+    marker = marker_count == 0;
+    st_victim = 2'($urandom_range(2));
+    st_flip = (!st_flipped_q && $urandom_range(3) == 0) ? sl_pkg::sl_tick_t'($urandom()) : '0;
+  end
+
+  always @(posedge clk) st_flipped_q <= (st_flip != '0);
+
   initial begin
     logic [7:0] expected;
     #20;
@@ -135,7 +168,11 @@ module tb_sl_prim;
       $display("FAIL tmr not repaired after one cycle");
       errors++;
     end
-    #100;
+    #4000;
+    if (!u_strobe_fv.seen_q) begin
+      $display("FAIL strobe harness never saw a strobe");
+      errors++;
+    end
     if (errors == 0) $display("tb_sl_prim: PASS");
     else $display("tb_sl_prim: FAIL (%0d errors)", errors);
     $finish;
