@@ -68,43 +68,23 @@ module sl_weight_store
     logic [WordW-1:0] rdata;
   } win_rsp_t;
 
-  // Codeword bit positions to the SRAM layout {overall parity, check bits, data}
-  function automatic logic [CodeW-1:0] to_sram(input logic [CodeW-1:0] code);
-    logic [CodeW-1:0] word;
+  // SRAM bit of each codeword bit, for the layout {overall parity, check bits, data}
+  function automatic int unsigned sram_bit(input int unsigned code_bit);
     int unsigned data_bit;
     int unsigned check_bit;
     data_bit  = 0;
     check_bit = 0;
     for (int unsigned p = 1; p < CodeW; p++) begin
+      if (p == code_bit + 1) begin
+        return (p & (p - 1)) == 0 ? WordW + check_bit : data_bit;
+      end
       if ((p & (p - 1)) == 0) begin
-        word[WordW+check_bit] = code[p-1];
         check_bit++;
       end else begin
-        word[data_bit] = code[p-1];
         data_bit++;
       end
     end
-    word[CodeW-1] = code[CodeW-1];
-    return word;
-  endfunction
-
-  function automatic logic [CodeW-1:0] from_sram(input logic [CodeW-1:0] word);
-    logic [CodeW-1:0] code;
-    int unsigned data_bit;
-    int unsigned check_bit;
-    data_bit  = 0;
-    check_bit = 0;
-    for (int unsigned p = 1; p < CodeW; p++) begin
-      if ((p & (p - 1)) == 0) begin
-        code[p-1] = word[WordW+check_bit];
-        check_bit++;
-      end else begin
-        code[p-1] = word[data_bit];
-        data_bit++;
-      end
-    end
-    code[CodeW-1] = word[CodeW-1];
-    return code;
+    return CodeW - 1;
   endfunction
 
   function automatic logic is_read(input sl_store_op_e op);
@@ -186,6 +166,7 @@ module sl_weight_store
   result_t [2:0] result_copies;
   logic result_mismatch;
   logic [CodeW-1:0] sram_rdata;
+  logic [CodeW-1:0] sram_code;  // read word in codeword order
   logic [WordW-1:0] read_data;
   logic read_single;
   logic read_double;
@@ -287,6 +268,7 @@ module sl_weight_store
   logic win_req;
   logic grant_window;
   logic [CodeW-1:0] win_code;
+  logic [CodeW-1:0] win_word;
   win_rsp_t rsp_q;
 
   assign win_refuse = wreq_i.write && (wreq_i.addr[BankAw] == active_q);
@@ -333,6 +315,12 @@ module sl_weight_store
       .data_i(wreq_i.wdata),
       .code_o(win_code)
   );
+
+  // The bit positions are localparams, so each layout is plain wiring.
+  for (genvar c = 0; c < CodeW; c++) begin : g_win_layout
+    localparam int unsigned Bit = sram_bit(c);
+    assign win_word[Bit] = win_code[c];
+  end
 
   always_ff @(posedge clk_i) begin
     if (win_q == WinIdle && wreq_i.valid && init_done && win_refuse) begin
@@ -430,7 +418,7 @@ module sl_weight_store
       port_d.we = wreq_i.write;
       port_d.addr = wreq_i.addr;
       port_d.op = wreq_i.write ? StoreOpWinWrite : StoreOpWinRead;
-      wdata_d = to_sram(win_code);
+      wdata_d = win_word;
     end else if (grant_wb) begin
       port_d.ce = 1'b1;
       port_d.we = 1'b1;
@@ -498,10 +486,15 @@ module sl_weight_store
       .mismatch_o(result_mismatch)
   );
 
+  for (genvar c = 0; c < CodeW; c++) begin : g_read_layout
+    localparam int unsigned Bit = sram_bit(c);
+    assign sram_code[c] = sram_rdata[Bit];
+  end
+
   sl_secded_dec #(
       .DATA_W(WordW)
   ) u_dec (
-      .code_i  (from_sram(sram_rdata)),
+      .code_i  (sram_code),
       .data_o  (read_data),
       .single_o(read_single),
       .double_o(read_double)
@@ -509,6 +502,7 @@ module sl_weight_store
 
   // Write-back and copy word. A double error is kept as read.
   logic [CodeW-1:0] read_code;
+  logic [CodeW-1:0] read_word;
 
   sl_secded_enc #(
       .DATA_W(WordW)
@@ -517,7 +511,12 @@ module sl_weight_store
       .code_o(read_code)
   );
 
-  assign fixed_word  = read_double ? sram_rdata : to_sram(read_code);
+  for (genvar c = 0; c < CodeW; c++) begin : g_fix_layout
+    localparam int unsigned Bit = sram_bit(c);
+    assign read_word[Bit] = read_code[c];
+  end
+
+  assign fixed_word  = read_double ? sram_rdata : read_word;
   assign result_read = is_read(result_q.op);
 
   // WEIGHT BUS

@@ -1,6 +1,7 @@
 #pragma once
 
 #include <cstdint>
+#include <functional>
 #include <memory>
 #include <string>
 #include <vector>
@@ -137,6 +138,11 @@ class Harness {
   Harness(std::vector<Segment> segments, const std::string& name, uint64_t seed, int argc, char** argv);
   ~Harness();
   void set_assert_delay(int64_t cycles) { assert_delay_ = cycles; }
+
+  // Observer called in every cycle after the inputs are applied and before the
+  // clock edge, with the crossing and cycle of the segment. Unset by default.
+  std::function<void(Vsl_top& top, VerilatedContext& context, int crossing, int cycle)> cycle_hook;
+
   bool run();
 
  private:

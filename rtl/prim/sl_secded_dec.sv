@@ -1,6 +1,6 @@
 // Extended Hamming SEC-DED decoder.
 module sl_secded_dec #(
-    parameter int unsigned DATA_W = 32,
+    parameter  int unsigned DATA_W = 32,
     localparam int unsigned CODE_W = DATA_W + sl_pkg::sl_ecc_bits(DATA_W)
 ) (
     input  logic [CODE_W-1:0] code_i,
@@ -34,8 +34,11 @@ module sl_secded_dec #(
   logic [   HammingW-1:0] corrected;
 
   // SYNDROME
+  // Masks and positions are localparams, because Verilator evaluates a
+  // function called in an assign at run time.
   for (genvar i = 0; i < HammingBits; i++) begin : g_syndrome
-    assign syndrome[i] = ^(code_i[HammingW-1:0] & check_mask(i));
+    localparam logic [HammingW-1:0] Mask = check_mask(i);
+    assign syndrome[i] = ^(code_i[HammingW-1:0] & Mask);
   end
 
   assign parity_odd = ^code_i;
@@ -63,7 +66,8 @@ module sl_secded_dec #(
 
   // EXTRACT
   for (genvar j = 0; j < DATA_W; j++) begin : g_extract
-    assign data_o[j] = corrected[data_pos(j)-1];
+    localparam int unsigned Pos = data_pos(j);
+    assign data_o[j] = corrected[Pos-1];
   end
 
 endmodule

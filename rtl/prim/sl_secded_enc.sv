@@ -1,6 +1,6 @@
 // Extended Hamming SEC-DED encoder.
 module sl_secded_enc #(
-    parameter int unsigned DATA_W = 32,
+    parameter  int unsigned DATA_W = 32,
     localparam int unsigned CODE_W = DATA_W + sl_pkg::sl_ecc_bits(DATA_W)
 ) (
     input  logic [DATA_W-1:0] data_i,
@@ -33,19 +33,22 @@ module sl_secded_enc #(
   logic [HammingW-1:0] hamming;
 
   // PLACE DATA
-  // Generate loops keep the positions and masks elaboration-time constants.
+  // Positions and masks are localparams, because Verilator evaluates a
+  // function called in an assign at run time.
   for (genvar p = 0; p < HammingBits; p++) begin : g_hole
     assign placed[(1<<p)-1] = 1'b0;
   end
 
   for (genvar j = 0; j < DATA_W; j++) begin : g_place
-    assign placed[data_pos(j)-1] = data_i[j];
+    localparam int unsigned Pos = data_pos(j);
+    assign placed[Pos-1] = data_i[j];
   end
 
   // CHECK BITS
   for (genvar p = 1; p <= HammingW; p++) begin : g_check
     if ((p & (p - 1)) == 0) begin : g_parity
-      assign hamming[p-1] = ^(placed & check_mask($clog2(p)));
+      localparam logic [HammingW-1:0] Mask = check_mask($clog2(p));
+      assign hamming[p-1] = ^(placed & Mask);
     end else begin : g_data
       assign hamming[p-1] = placed[p-1];
     end

@@ -12,8 +12,8 @@ module sl_tmr_reg #(
 );
 
   // COPIES
-  // Each copy is reset by its own synchronizer and kept apart in synthesis,
-  // so a merged netlist cannot lose the redundancy.
+  // Each copy is reset by its own synchronizer, which synthesis keeps as a
+  // separate module, so the copies cannot be merged into one flop.
   for (genvar k = 0; k < 3; k++) begin : g_copy
     (* keep *) logic [WIDTH-1:0] copy_q;
 

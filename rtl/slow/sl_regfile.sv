@@ -208,8 +208,9 @@ module sl_regfile
   logic window_busy;
   logic active_write;
 
-  logic [7:0] view_global[256];
-  logic [7:0] view_link[256];
+  logic [7:0] offset;
+  logic [7:0] global_rdata;
+  logic [7:0] link_rdata;
   logic [7:0] view_window[16];
   logic [7:0] view_counter[64];
   logic [7:0] rdata;
@@ -448,60 +449,84 @@ module sl_regfile
   );
 
   // READ VIEWS
+  // The global and link pages are decoded from the offset instead of through
+  // 256-entry arrays, which Verilator rebuilds whenever an input changes.
+  assign offset = req_i.addr[7:0];
+
   always_comb begin
-    for (int a = 0; a < 256; a++) begin
-      view_global[a] = '0;
-    end
-    view_global[AddrId[7:0]] = IdValue;
-    view_global[AddrVersion[7:0]] = VersionValue;
-    view_global[AddrStatus[7:0]] = {
-      2'b00, init_done, set_id_i, active_bank, running_i, loaded_i, pending
-    };
-    view_global[AddrCommitState[7:0]] = 8'(commit_i);
-    view_global[AddrError[7:0]] = ctrl_q.error;
-    view_global[AddrLatency[7:0]] = 8'(shadow_q.tcfg.latency);
-    view_global[AddrAlign[7:0]] = 8'(shadow_q.tcfg.align);
-    view_global[AddrOrbitLen[7:0]] = shadow_q.tcfg.orbit_len[7:0];
-    view_global[int'(AddrOrbitLen[7:0])+1] = 8'(shadow_q.tcfg.orbit_len[BxW-1:8]);
-    view_global[AddrNormScale[7:0]] = 8'(shadow_q.fcfg.norm_scale);
-    view_global[AddrConvShift[7:0]] = 8'(shadow_q.fcfg.conv_shift);
-    view_global[AddrDenseShift[7:0]] = 8'(shadow_q.fcfg.dense_shift);
-    view_global[AddrThreshold[7:0]] = shadow_q.fcfg.threshold[7:0];
-    view_global[int'(AddrThreshold[7:0])+1] = shadow_q.fcfg.threshold[ThreshW-1:8];
+    global_rdata = '0;
+    case (offset)
+      AddrId[7:0]: global_rdata = IdValue;
+      AddrVersion[7:0]: global_rdata = VersionValue;
+      AddrStatus[7:0]: begin
+        global_rdata = {2'b00, init_done, set_id_i, active_bank, running_i, loaded_i, pending};
+      end
+      AddrCommitState[7:0]: global_rdata = 8'(commit_i);
+      AddrError[7:0]: global_rdata = ctrl_q.error;
+      AddrLatency[7:0]: global_rdata = 8'(shadow_q.tcfg.latency);
+      AddrAlign[7:0]: global_rdata = 8'(shadow_q.tcfg.align);
+      AddrOrbitLen[7:0]: global_rdata = shadow_q.tcfg.orbit_len[7:0];
+      AddrOrbitLen[7:0] + 8'd1: global_rdata = 8'(shadow_q.tcfg.orbit_len[BxW-1:8]);
+      AddrNormScale[7:0]: global_rdata = 8'(shadow_q.fcfg.norm_scale);
+      AddrConvShift[7:0]: global_rdata = 8'(shadow_q.fcfg.conv_shift);
+      AddrDenseShift[7:0]: global_rdata = 8'(shadow_q.fcfg.dense_shift);
+      AddrThreshold[7:0]: global_rdata = shadow_q.fcfg.threshold[7:0];
+      AddrThreshold[7:0] + 8'd1: global_rdata = shadow_q.fcfg.threshold[ThreshW-1:8];
+      default: ;
+    endcase
     for (int i = 0; i < NumConv; i++) begin
-      view_global[int'(AddrConvBias[7:0])+2*i]   = shadow_q.fcfg.conv_bias[i][7:0];
-      view_global[int'(AddrConvBias[7:0])+2*i+1] = shadow_q.fcfg.conv_bias[i][BiasW-1:8];
+      if (offset == AddrConvBias[7:0] + 8'(2 * i)) begin
+        global_rdata = shadow_q.fcfg.conv_bias[i][7:0];
+      end
+      if (offset == AddrConvBias[7:0] + 8'(2 * i + 1)) begin
+        global_rdata = shadow_q.fcfg.conv_bias[i][BiasW-1:8];
+      end
     end
     for (int g = 0; g < NumLatent; g++) begin
-      view_global[int'(AddrDenseBias[7:0])+2*g]   = shadow_q.fcfg.dense_bias[g][7:0];
-      view_global[int'(AddrDenseBias[7:0])+2*g+1] = shadow_q.fcfg.dense_bias[g][BiasW-1:8];
-      view_global[int'(AddrLatentRef[7:0])+2*g]   = shadow_q.fcfg.latent_ref[g][7:0];
-      view_global[int'(AddrLatentRef[7:0])+2*g+1] = 8'(shadow_q.fcfg.latent_ref[g][LatentW-1:8]);
+      if (offset == AddrDenseBias[7:0] + 8'(2 * g)) begin
+        global_rdata = shadow_q.fcfg.dense_bias[g][7:0];
+      end
+      if (offset == AddrDenseBias[7:0] + 8'(2 * g + 1)) begin
+        global_rdata = shadow_q.fcfg.dense_bias[g][BiasW-1:8];
+      end
+      if (offset == AddrLatentRef[7:0] + 8'(2 * g)) begin
+        global_rdata = shadow_q.fcfg.latent_ref[g][7:0];
+      end
+      if (offset == AddrLatentRef[7:0] + 8'(2 * g + 1)) begin
+        global_rdata = 8'(shadow_q.fcfg.latent_ref[g][LatentW-1:8]);
+      end
     end
   end
 
   always_comb begin
-    for (int a = 0; a < 256; a++) begin
-      view_link[a] = '0;
-    end
-    view_link[AddrLaneEnable[7:0]] = ctrl_q.lane_enable[7:0];
-    view_link[int'(AddrLaneEnable[7:0])+1] = 8'(ctrl_q.lane_enable[Lanes-1:8]);
+    link_rdata = '0;
+    case (offset)
+      AddrLaneEnable[7:0]: link_rdata = ctrl_q.lane_enable[7:0];
+      AddrLaneEnable[7:0] + 8'd1: link_rdata = 8'(ctrl_q.lane_enable[Lanes-1:8]);
+      AddrBx[7:0]: link_rdata = bx_i[7:0];
+      AddrBx[7:0] + 8'd1: link_rdata = 8'(capture_q.bx);
+      AddrOrbit[7:0]: link_rdata = orbit_i[7:0];
+      AddrOrbit[7:0] + 8'd1: link_rdata = capture_q.orbit[15:8];
+      AddrOrbit[7:0] + 8'd2: link_rdata = capture_q.orbit[OrbitW-1:16];
+      AddrActiveLatency[7:0]: link_rdata = 8'(active.latency);
+      AddrActiveAlign[7:0]: link_rdata = 8'(active.align);
+      AddrActiveOrbitLen[7:0]: link_rdata = active.orbit_len[7:0];
+      AddrActiveOrbitLen[7:0] + 8'd1: link_rdata = 8'(capture_q.orbit_len);
+      default: ;
+    endcase
     for (int l = 0; l < Lanes; l++) begin
-      view_link[int'(AddrLaneState[7:0])+l] = {
-        lane_status_i[l].delay, 2'b00, lane_status_i[l].refused, lane_status_i[l].locked
-      };
-      view_link[int'(AddrLaneRotation[7:0])+l] = 8'(lane_status_i[l].rotation);
-      view_link[int'(AddrLaneCycle[7:0])+l] = 8'(lane_status_i[l].strobe_cycle);
+      if (offset == AddrLaneState[7:0] + 8'(l)) begin
+        link_rdata = {
+          lane_status_i[l].delay, 2'b00, lane_status_i[l].refused, lane_status_i[l].locked
+        };
+      end
+      if (offset == AddrLaneRotation[7:0] + 8'(l)) begin
+        link_rdata = 8'(lane_status_i[l].rotation);
+      end
+      if (offset == AddrLaneCycle[7:0] + 8'(l)) begin
+        link_rdata = 8'(lane_status_i[l].strobe_cycle);
+      end
     end
-    view_link[AddrBx[7:0]] = bx_i[7:0];
-    view_link[int'(AddrBx[7:0])+1] = 8'(capture_q.bx);
-    view_link[AddrOrbit[7:0]] = orbit_i[7:0];
-    view_link[int'(AddrOrbit[7:0])+1] = capture_q.orbit[15:8];
-    view_link[int'(AddrOrbit[7:0])+2] = capture_q.orbit[OrbitW-1:16];
-    view_link[AddrActiveLatency[7:0]] = 8'(active.latency);
-    view_link[AddrActiveAlign[7:0]] = 8'(active.align);
-    view_link[AddrActiveOrbitLen[7:0]] = active.orbit_len[7:0];
-    view_link[int'(AddrActiveOrbitLen[7:0])+1] = 8'(capture_q.orbit_len);
   end
 
   always_comb begin
@@ -532,8 +557,8 @@ module sl_regfile
   // READ DATA
   always_comb begin
     unique case (req_i.addr[15:8])
-      PageGlobal: rdata = view_global[req_i.addr[7:0]];
-      PageLink: rdata = view_link[req_i.addr[7:0]];
+      PageGlobal: rdata = global_rdata;
+      PageLink: rdata = link_rdata;
       PageWindow: rdata = view_window[req_i.addr[3:0]];
       PageCounter: rdata = view_counter[req_i.addr[5:0]];
       default: rdata = '0;
