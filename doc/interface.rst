@@ -191,6 +191,13 @@ A locked lane drops lock and starts searching when:
 
 The first two are counted as lock losses.
 
+A lane handles each strobe in the state it had in the crossing of the
+strobe, even when the word is written in the next crossing. A strobe of
+crossing ``k`` therefore gives no sighting after a ``LINK_RESET`` received in
+``k``. A lane that drops lock for its strobe does so at the start of the
+crossing after the second faulty one, and the aligned read of that crossing
+finds it not locked.
+
 Aligned read
 ~~~~~~~~~~~~
 

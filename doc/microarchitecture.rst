@@ -172,7 +172,7 @@ already validated), ``store_sts_i`` (``sl_store_sts_t``),
    * - ``link_reset_o``
      - ``[2:0]``
      - pulse in ``c10`` of the crossing that received LINK_RESET, so every
-       lane is searching from ``c0`` of the next crossing
+       lane is down at the aligned read of the next crossing
    * - ``slot_o``
      - ``[2:0]`` of ``sl_slot_e``
      - state of slot ``M(x)``, valid through crossing ``x``
@@ -236,6 +236,13 @@ extended over the stamp and valid bit so that a flip in them is corrected
 too. The write address is ``(seq - D) mod 16`` and the stamp is bits 7:4 of
 ``seq - D``. Lock state, candidate, ``D``, rotation, locked cycle, miss
 counts and the crossing of the locking SYNC are triplicated per lane.
+
+Captures trail the strobe by four cycles, but the strobe check runs on the
+pin in slot cycles. A strobe loss or LINK_RESET in ``c10`` sets a leaving
+flag, which makes the lane unusable and shows it unlocked at once. The drop
+itself waits until ``c4`` of the next crossing, when the strobe of ``c10``
+has been evaluated, so the strobes of the old crossing are still handled in
+the old state.
 
 sl_unpack_norm
 ~~~~~~~~~~~~~~

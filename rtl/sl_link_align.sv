@@ -106,6 +106,7 @@ module sl_link_align
         .data_i         (link_data_i[l]),
         .valid_i        (link_valid_i[l]),
         .run_i          (tick.run),
+        .cycle_i        (tick.cyc),
         .seq_i          (tick.seq),
         .rd_seq_i       (timing.rd_seq),
         .rd_stamp_i     (rd_stamp_q[1]),

@@ -893,15 +893,6 @@ Frame Model::build_frame(int r) {
     }
   }
   if (stamp_event) counter_event(kCntStamp, r);
-  if (std::getenv("SL_DBG_LO") && r >= atoi(std::getenv("SL_DBG_LO")) && r <= atoi(std::getenv("SL_DBG_HI"))) {
-    std::string line;
-    for (int l = 0; l < kLinks; l++) {
-      char b[64];
-      snprintf(b, sizeof b, " %d:%c%c%c/%d", l, lanes_[l].locked ? 'L' : '-', lanes_[l].has_candidate ? 'C' : '-', usable[l] ? 'U' : '.', lanes_[l].lock_sync & 0xFF);
-      line += b;
-    }
-    printf("DBG mdl r %d s %d%s\n", r, s, line.c_str());
-  }
 
   std::vector<WeightFault> faults;
   bool weight_err = false;

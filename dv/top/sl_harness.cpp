@@ -12,7 +12,6 @@
 #include "Vsl_top___024root.h"
 #include "verilated.h"
 #include "verilated_syms.h"
-#include "Vsl_top_sl_align_lane__Cz1.h"
 
 namespace sl {
 
@@ -580,26 +579,6 @@ bool Harness::run_segment(size_t index) {
         row.have_dense = true;
       }
       while (!rows.empty() && rows.begin()->first < x - 40) rows.erase(rows.begin());
-    }
-
-    // DBGTMP
-    if (std::getenv("SL_DBG_LO") && !in_reset) {
-      int lo = atoi(std::getenv("SL_DBG_LO")), hi = atoi(std::getenv("SL_DBG_HI"));
-      if (x >= lo && x <= hi) {
-        Vsl_top_sl_align_lane__Cz1* lanes[12] = {
-#define L(n) top_->rootp->__PVT__sl_top__DOT__u_align__DOT__g_lane__BRA__##n##__KET____DOT__u_lane
-            L(0), L(1), L(2), L(3), L(4), L(5), L(6), L(7), L(8), L(9), L(10), L(11)};
-#undef L
-        std::string line;
-        for (int l = 0; l < 12; l++) {
-          uint32_t st = lanes[l]->__PVT__u_lock__DOT__state_q;
-          char b[64];
-          snprintf(b, sizeof b, " %d:%c%c%c%c/%d", l, (st >> 27) & 1 ? 'L' : '-', (st >> 26) & 1 ? 'C' : '-',
-                   (st >> 21) & 1 ? 'S' : '-', c == 2 ? ((lanes[l]->__PVT__usable_q >> 1) & 1 ? 'U' : (lanes[l]->down_o ? 'D' : '.')) : ' ', st & 0xFF);
-          line += b;
-        }
-        printf("DBG rtl x %d c %d%s\n", x, c, line.c_str());
-      }
     }
 
     // I2C TARGET CHECKS

@@ -13,6 +13,7 @@ module sl_align_lane
     input logic [LinkW-1:0] data_i,
     input logic valid_i,
     input logic run_i,
+    input logic [CycleW-1:0] cycle_i,
     input logic [SeqW-1:0] seq_i,
     input logic [SeqW-1:0] rd_seq_i,
     input logic [StampW-1:0] rd_stamp_i,  // stamp of the crossing checked now
@@ -111,6 +112,7 @@ module sl_align_lane
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .run_i          (run_i),
+      .cycle_i        (cycle_i),
       .seq_i          (seq_i),
       .rd_seq_i       (rd_seq_i),
       .capture_cycle_i(capture_cycle_i),
@@ -120,6 +122,7 @@ module sl_align_lane
       .link_reset_i   (link_reset_i),
       .enable_i       (enable_i),
       .realign_i      (realign_i),
+      .valid_i        (valid_i),
       .strobe_i       (strobe_q[StrobeLag-1]),
       .eval_i         (capture_q),
       .hit_i          (hit_q),

@@ -9,6 +9,7 @@ module sl_align_lock
     input logic clk_i,
     input logic [2:0] rst_ni,
     input logic run_i,
+    input logic [CycleW-1:0] cycle_i,
     input logic [SeqW-1:0] seq_i,
     input logic [SeqW-1:0] rd_seq_i,
     input logic [CycleW-1:0] capture_cycle_i,  // strobe cycle of a capture now
@@ -18,6 +19,7 @@ module sl_align_lock
     input logic link_reset_i,
     input logic enable_i,
     input logic realign_i,
+    input logic valid_i,  // strobe pin in this cycle
     input logic strobe_i,  // strobe of capture_cycle_i
     input logic eval_i,  // a word was captured in the cycle before
     input logic hit_i,
@@ -37,6 +39,7 @@ module sl_align_lock
   localparam logic [CycleW-1:0] LastCycle = CycleW'(CFG.slot_cycles - 1);
 
   typedef struct packed {
+    logic              leaving;      // dropping once the capture pipeline has drained
     logic              locked;
     logic              candidate;
     logic              refused;
@@ -61,11 +64,13 @@ module sl_align_lock
   logic strobe_check;
   logic crossing_fault;
   logic strobe_fault;
+  logic strobe_drop;
   logic sync_due;
   logic sync_fault;
-  logic fault_drop;
+  logic sync_drop;
   logic align_drop;
   logic command_drop;
+  logic leave;
   logic [SeqW-1:0] lock_age;
   logic [SeqW-1:0] read_distance;
 
@@ -93,19 +98,24 @@ module sl_align_lock
   // LOCKED CHECKS
   assign locked_eval = state_q.locked && eval_i && eval_cycle_i == state_q.cycle;
 
-  // A crossing is judged when its last cycle has been captured.
-  assign crossing_fault = state_q.fault_seen
-      || (capture_cycle_i == state_q.cycle ? !strobe_i : strobe_i);
-  assign strobe_check = run_i && state_q.locked && capture_cycle_i == LastCycle;
+  // The strobe is judged at the pin, so that a lane dropped in the last cycle of
+  // a crossing is already down at the aligned read in cycle 0 of the next one.
+  assign crossing_fault = state_q.fault_seen || (cycle_i == state_q.cycle ? !valid_i : valid_i);
+  assign strobe_check = run_i && state_q.locked && cycle_i == LastCycle;
   assign strobe_fault = strobe_check && crossing_fault;
 
   assign sync_due = run_i && locked_eval && sync_hist_i[state_q.delay];
   assign sync_fault = sync_due && !sync_ok_i;
 
   // DROP CONDITIONS
-  assign command_drop = link_reset_i || realign_i || !enable_i;
-  assign fault_drop = (strobe_fault && state_q.strobe_miss) || (sync_fault && state_q.sync_miss);
+  // A strobe loss or LINK_RESET in the last cycle of a crossing only marks the
+  // lane as leaving. Strobes of that crossing are still in the capture pipeline
+  // and are handled in the old state, and the drop follows the last of them.
+  assign command_drop = realign_i || !enable_i;
+  assign strobe_drop = strobe_fault && state_q.strobe_miss;
+  assign sync_drop = sync_fault && state_q.sync_miss;
   assign align_drop = state_q.locked && align_i <= state_q.delay;
+  assign leave = run_i && state_q.leaving && eval_cycle_i == LastCycle;
 
   // SETTLING
   assign lock_age = seq_i - state_q.lock_seq - SeqW'(state_q.delay);
@@ -152,18 +162,23 @@ module sl_align_lock
       state_d.candidate = 1'b0;
     end
 
-    if (fault_drop || align_drop || command_drop) begin
+    if (strobe_drop || link_reset_i) begin
+      state_d.leaving = 1'b1;
+    end
+
+    if (sync_drop || align_drop || command_drop || leave) begin
       state_d.locked      = 1'b0;
       state_d.candidate   = 1'b0;
       state_d.sync_miss   = 1'b0;
       state_d.strobe_miss = 1'b0;
       state_d.fault_seen  = 1'b0;
       state_d.settled     = 1'b0;
+      state_d.leaving     = 1'b0;
     end
     if (align_drop) begin
       state_d.refused = 1'b1;
     end
-    if (command_drop) begin
+    if (command_drop || link_reset_i) begin
       state_d.refused = 1'b0;
     end
   end
@@ -188,12 +203,13 @@ module sl_align_lock
   assign write_o = locked_eval;
   assign rotation_o = state_q.rotation;
   assign delay_o = state_q.delay;
-  assign usable_o = enable_i && state_q.locked
+  assign usable_o = enable_i && state_q.locked && !state_q.leaving
       && (state_q.settled || (read_distance != '0 && !read_distance[SeqW-1]));
-  assign lock_loss_o = state_q.locked && fault_drop && !command_drop;
+  assign lock_loss_o = state_q.locked && !state_q.leaving && (strobe_drop || sync_drop)
+      && !command_drop;
 
   assign status_o = '{
-          locked: state_q.locked,
+          locked: state_q.locked && !state_q.leaving,
           refused: state_q.refused,
           delay: state_q.delay,
           rotation: state_q.rotation,
@@ -218,6 +234,8 @@ module sl_align_lock
   ));
   a_write_locked :
   assert property (@(posedge clk_i) disable iff (rst_ni != 3'b111) write_o |-> state_q.locked);
+  a_leaving_down :
+  assert property (@(posedge clk_i) disable iff (rst_ni != 3'b111) state_q.leaving |-> !usable_o);
 `endif
 
 endmodule

@@ -188,7 +188,7 @@ module sl_slot_count
 
   // LINK RESET PULSE
   // The pulse sits in the last cycle of the crossing, so the lanes are
-  // already searching in cycle 0 of the next one and see a SYNC arriving there.
+  // already down at the aligned read in cycle 0 of the next one.
   assign link_reset_d = phase_q.run && phase_q.cyc == LastCyc - 1'b1 && xing_q.cmd == CmdLinkReset;
 
   sl_tmr_reg #(

@@ -259,6 +259,7 @@ module tb_sl_align;
 
   // LANE MODEL
   typedef struct {
+    bit leaving;  // dropping after the strobes of the last crossing
     bit locked;
     bit candidate;
     bit refused;
@@ -324,7 +325,8 @@ module tb_sl_align;
 
       // Status and events of the cycle that ends now
       for (int l = 0; l < Lanes; l++) begin
-        if (lane_status[l].locked !== ms[l].locked || lane_status[l].refused !== ms[l].refused
+        if (lane_status[l].locked !== (ms[l].locked && !ms[l].leaving)
+            || lane_status[l].refused !== ms[l].refused
             || int'(lane_status[l].delay) != ms[l].delay
             || int'(lane_status[l].rotation) != ms[l].rot
             || int'(lane_status[l].strobe_cycle) != ms[l].cycle) begin
@@ -419,7 +421,7 @@ module tb_sl_align;
         if (t_run && t_cyc == 0) begin
           bit usable;
           int addr;
-          usable = lane_enable[l] && st.locked && exp_s > st.lock_s;
+          usable = lane_enable[l] && st.locked && !st.leaving && exp_s > st.lock_s;
           addr = exp_s & (Depth - 1);
           exp_word[l] = '0;
           if (lane_enable[l] && !usable) exp_down = 1;
@@ -479,7 +481,7 @@ module tb_sl_align;
                   nx.sync_miss = 0;
                 end else if (st.sync_miss) begin
                   nx.locked = 0;
-                  lane_loss = 1;
+                  lane_loss = !st.leaving;
                 end else begin
                   nx.sync_miss = 1;
                 end
@@ -493,6 +495,7 @@ module tb_sl_align;
                   && st.cycle == eval_cycle) begin
                 if (sight_d < tb_align) begin
                   nx = '{default: 0};
+                  nx.leaving = st.leaving;
                   nx.locked = 1;
                   nx.rot = hit_rot;
                   nx.delay = sight_d;
@@ -517,15 +520,15 @@ module tb_sl_align;
           nx.candidate = 0;
         end
 
-        // Strobe faults are judged per crossing of the strobe
+        // Strobe faults are judged at the pin, per crossing of the strobe
         if (t_run && st.locked) begin
           bit fault;
-          fault = st.off_cycle || (capture_cycle == st.cycle ? !strobe : strobe);
-          if (capture_cycle == Slot - 1) begin
+          fault = st.off_cycle || (t_cyc == st.cycle ? !link_valid[l] : link_valid[l]);
+          if (t_cyc == Slot - 1) begin
             nx.off_cycle = 0;
             if (fault && st.strobe_miss) begin
-              nx.locked = 0;
-              lane_loss = 1;
+              nx.leaving = 1;
+              lane_loss  = !st.leaving;
             end
             nx.strobe_miss = fault;
           end else begin
@@ -533,13 +536,22 @@ module tb_sl_align;
           end
         end
 
+        // A leaving lane drops once the strobes of its last crossing are handled
         drop = 0;
+        if (t_run && st.leaving && eval_cycle == Slot - 1) begin
+          nx.locked = 0;
+          drop = 1;
+        end
         if (st.locked && tb_align <= st.delay) begin
           nx.locked = 0;
           nx.refused = 1;
           drop = 1;
         end
-        if (link_reset_true || lane_realign[l] || !lane_enable[l]) begin
+        if (link_reset_true) begin
+          nx.leaving = 1;
+          nx.refused = 0;
+        end
+        if (lane_realign[l] || !lane_enable[l]) begin
           nx.locked = 0;
           nx.refused = 0;
           drop = 1;
@@ -551,9 +563,11 @@ module tb_sl_align;
           nx.sync_miss   = 0;
           nx.strobe_miss = 0;
           nx.off_cycle   = 0;
+          nx.leaving     = 0;
         end
         if (drop) begin
           nx.candidate = 0;
+          nx.leaving   = 0;
         end
 
         ms[l] = nx;
