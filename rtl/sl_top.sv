@@ -4,25 +4,28 @@ module sl_top
 #(
     parameter sl_cfg_t CFG = SL_CFG
 ) (
-    input  logic                                 clk,
+    input  logic                                    clk,
     /* verilator lint_off SYNCASYNCNET */
     // The reset is also the disable condition of the assertions.
-    input  logic                                 rst_n,
+    input  logic                                    rst_n,
     /* verilator lint_on SYNCASYNCNET */
-    input  logic                                 bx_marker,
-    input  logic [CFG.num_links-1:0][LinkW-1:0]  link_data,
-    input  logic [CFG.num_links-1:0]             link_valid,
-    input  logic [                 7:0]          fcmd,
+    input  logic                                    bx_marker,
+    input  logic [    CFG.num_links-1:0][LinkW-1:0] link_data,
+    input  logic [    CFG.num_links-1:0]            link_valid,
+    input  logic [                  7:0]            fcmd,
     output logic [CFG.num_out_links-1:0][LinkW-1:0] out_data,
-    output logic                                 out_strobe,
-    input  logic                                 scl_i,
-    input  logic                                 sda_i,
-    output logic                                 sda_oe,
-    input  logic [                 2:0]          i2c_addr
+    output logic                                    out_strobe,
+    input  logic                                    scl_i,
+    input  logic                                    sda_i,
+    output logic                                    sda_oe,
+    input  logic [                  2:0]            i2c_addr
 );
 
   // RESETS
+  // The synchronized resets are also the disable condition of the assertions.
+  /* verilator lint_off SYNCASYNCNET */
   logic [2:0] rst_sync_n;
+  /* verilator lint_on SYNCASYNCNET */
 
   sl_rst_gen u_rst_gen (
       .clk_i (clk),
@@ -243,9 +246,11 @@ module sl_top
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  a_strobe_period : assert property (@(posedge clk) disable iff (!rst_n)
+  a_strobe_period :
+  assert property (@(posedge clk) disable iff (!rst_n)
     out_strobe |-> ##1 !out_strobe [* 10] ##1 out_strobe);
-  a_strobe_known : assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(out_strobe));
+  a_strobe_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(out_strobe));
 `endif
 
 endmodule

@@ -9,7 +9,10 @@ module sl_align_lane
     localparam int unsigned CodeW = EntryW + sl_ecc_bits(EntryW)
 ) (
     input logic clk_i,
+    // The resets are also the disable condition of the assertions.
+    /* verilator lint_off SYNCASYNCNET */
     input logic [2:0] rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
     input logic [LinkW-1:0] data_i,
     input logic valid_i,
     input logic run_i,
