@@ -3,57 +3,57 @@ package sl_pkg;
 
   // BUILD CONFIGURATION
   typedef struct packed {
-    int unsigned num_links;        // input links
-    int unsigned chan_per_link;    // channels per link word
-    int unsigned num_out_links;    // output links
-    int unsigned slot_cycles;      // core cycles per crossing
-    int unsigned seq_w;            // crossing sequence counter width
-    int unsigned bx_w;             // BX counter width
-    int unsigned orbit_w;          // orbit counter width
-    int unsigned hist_depth;       // crossing history, alignment buffer and delay line depth
-    int unsigned stamp_w;          // stamp bits above the buffer address
+    int unsigned num_links;       // input links
+    int unsigned chan_per_link;   // channels per link word
+    int unsigned num_out_links;   // output links
+    int unsigned slot_cycles;     // core cycles per crossing
+    int unsigned seq_w;           // crossing sequence counter width
+    int unsigned bx_w;            // BX counter width
+    int unsigned orbit_w;         // orbit counter width
+    int unsigned hist_depth;      // crossing history, alignment buffer and delay line depth
+    int unsigned stamp_w;         // stamp bits above the buffer address
     int unsigned num_tiles;
-    int unsigned num_filters;      // filters per tile
+    int unsigned num_filters;     // filters per tile
     int unsigned num_latent;
-    int unsigned num_lanes;        // MAC lanes
-    int unsigned ring_depth;       // words per weight ring
+    int unsigned num_lanes;       // MAC lanes
+    int unsigned ring_depth;      // words per weight ring
     int unsigned conv_cycles;
-    int unsigned dense_width;      // lanes per dense group
-    int unsigned lanes_per_word;   // lanes in one weight SRAM word
-    int unsigned wgroups;          // SRAM words per MAC cycle
-    int unsigned bank_words;       // words in one weight bank
+    int unsigned dense_width;     // lanes per dense group
+    int unsigned lanes_per_word;  // lanes in one weight SRAM word
+    int unsigned wgroups;         // SRAM words per MAC cycle
+    int unsigned bank_words;      // words in one weight bank
     int unsigned sram_words;
-    int unsigned reload_window;    // crossings in the reload window
+    int unsigned reload_window;   // crossings in the reload window
     int unsigned min_orbit;
-    int unsigned pipe_depth;       // P, crossings from aligned read to output
-    int unsigned warmup;           // crossings of empty output after the first slot
+    int unsigned pipe_depth;      // P, crossings from aligned read to output
+    int unsigned warmup;          // crossings of empty output after the first slot
   } sl_cfg_t;
 
   localparam sl_cfg_t SL_CFG = '{
-    num_links: 12,
-    chan_per_link: 4,
-    num_out_links: 6,
-    slot_cycles: 11,
-    seq_w: 8,
-    bx_w: 12,
-    orbit_w: 24,
-    hist_depth: 16,
-    stamp_w: 4,
-    num_tiles: 3,
-    num_filters: 8,
-    num_latent: 16,
-    num_lanes: 224,
-    ring_depth: 11,
-    conv_cycles: 4,
-    dense_width: 14,
-    lanes_per_word: 10,
-    wgroups: 23,
-    bank_words: 253,
-    sram_words: 512,
-    reload_window: 25,
-    min_orbit: 64,
-    pipe_depth: 5,
-    warmup: 32
+      num_links: 12,
+      chan_per_link: 4,
+      num_out_links: 6,
+      slot_cycles: 11,
+      seq_w: 8,
+      bx_w: 12,
+      orbit_w: 24,
+      hist_depth: 16,
+      stamp_w: 4,
+      num_tiles: 3,
+      num_filters: 8,
+      num_latent: 16,
+      num_lanes: 224,
+      ring_depth: 11,
+      conv_cycles: 4,
+      dense_width: 14,
+      lanes_per_word: 10,
+      wgroups: 23,
+      bank_words: 253,
+      sram_words: 512,
+      reload_window: 25,
+      min_orbit: 64,
+      pipe_depth: 5,
+      warmup: 32
   };
 
   // DERIVED WIDTHS
@@ -64,7 +64,7 @@ package sl_pkg;
   localparam int unsigned NumOutLinks = SL_CFG.num_out_links;
   localparam int unsigned NumTiles = SL_CFG.num_tiles;
   localparam int unsigned NumConv = SL_CFG.num_tiles * SL_CFG.num_filters;  // 24 tile-filter pairs
-  localparam int unsigned NumConvOut = NumConv * SL_CFG.conv_cycles;       // 96 activations
+  localparam int unsigned NumConvOut = NumConv * SL_CFG.conv_cycles;  // 96 activations
   localparam int unsigned NumLatent = SL_CFG.num_latent;
   localparam int unsigned NumLanes = SL_CFG.num_lanes;
   localparam int unsigned NumGroups = SL_CFG.wgroups;
@@ -78,12 +78,12 @@ package sl_pkg;
   localparam int unsigned SramAw = $clog2(SL_CFG.sram_words);
   localparam int unsigned LinkW = 32;
   localparam int unsigned FrameW = 192;
-  localparam int unsigned ChanW = 8;          // compressed channel code
-  localparam int unsigned ValueW = 22;        // decoded channel value
+  localparam int unsigned ChanW = 8;  // compressed channel code
+  localparam int unsigned ValueW = 22;  // decoded channel value
   localparam int unsigned SumW = 28;
   localparam int unsigned FeatW = 8;
   localparam int unsigned WeightW = 6;
-  localparam int unsigned RingWordW = 7;      // weight and parity
+  localparam int unsigned RingWordW = 7;  // weight and parity
   localparam int unsigned ProdW = 14;
   localparam int unsigned ConvAccW = 18;
   localparam int unsigned DenseAccW = 21;
@@ -97,13 +97,13 @@ package sl_pkg;
   localparam int unsigned ThreshW = 16;
   localparam int unsigned LatencyW = 5;
   localparam int unsigned AlignW = 4;
-  localparam int unsigned WordW = 64;         // weight SRAM data bits
+  localparam int unsigned WordW = 64;  // weight SRAM data bits
   localparam int unsigned NumEvents = 20;
   /* verilator lint_on UNUSEDPARAM */
 
   // SLOT PHASES (crossing cycle numbers)
   localparam logic [CycleW-1:0] CycAlignRead = 4'd0;
-  localparam logic [CycleW-1:0] CycMac0 = 4'd7;       // crossing cycle of MAC cycle 0
+  localparam logic [CycleW-1:0] CycMac0 = 4'd7;  // crossing cycle of MAC cycle 0
   localparam logic [CycleW-1:0] CycFcmdSample0 = 4'd4;
   localparam logic [CycleW-1:0] CycFcmdDecode = 4'd7;
   localparam logic [CycleW-1:0] CycDlineRead = 4'd9;
@@ -132,7 +132,7 @@ package sl_pkg;
   localparam int unsigned FrameLatentMsb = 166;  // latent g at [166-9g -: 9]
   localparam int unsigned FrameEnergyLsb = 8;
   localparam int unsigned FrameCrcLsb = 0;
-  localparam logic [7:0] CrcPoly = 8'h1D;         // x^8 + x^4 + x^3 + x^2 + 1
+  localparam logic [7:0] CrcPoly = 8'h1D;  // x^8 + x^4 + x^3 + x^2 + 1
 
   // STATUS BITS
   localparam int unsigned StEmpty = 0;
@@ -174,23 +174,23 @@ package sl_pkg;
 
   // TRIPLICATED TIMEBASE
   typedef struct packed {
-    logic [CycleW-1:0] cyc;     // crossing cycle, 0 to 10
-    logic [SeqW-1:0] seq;       // crossing sequence number
-    logic run;                  // slots are running
+    logic [CycleW-1:0] cyc;  // crossing cycle, 0 to 10
+    logic [SeqW-1:0]   seq;  // crossing sequence number
+    logic              run;  // slots are running
   } sl_tick_t;
 
   // ACTIVE TIMING CONFIGURATION
   typedef struct packed {
     logic [LatencyW-1:0] latency;    // L
-    logic [AlignW-1:0] align;        // A
-    logic [BxW-1:0] orbit_len;       // N
+    logic [AlignW-1:0]   align;      // A
+    logic [BxW-1:0]      orbit_len;  // N
   } sl_tcfg_t;
 
   // CROSSING RECORD
   typedef struct packed {
     logic [BxW-1:0] bx;
-    logic sync;                 // last crossing of its orbit, BX == N-1
-    logic orbit_err;            // BX forced to 0 by an unexpected ORBIT_START
+    logic           sync;       // last crossing of its orbit, BX == N-1
+    logic           orbit_err;  // BX forced to 0 by an unexpected ORBIT_START
   } sl_xrec_t;
 
   // MAC SLOT WEIGHT STATE
@@ -203,13 +203,13 @@ package sl_pkg;
 
   // FRAME CONFIGURATION (shadow and active copies)
   typedef struct packed {
-    logic [ShiftW-1:0] norm_scale;                       // k
-    logic [ShiftW-1:0] conv_shift;
-    logic [ShiftW-1:0] dense_shift;
-    logic [NumConv-1:0][BiasW-1:0] conv_bias;            // index 8t+k
-    logic [NumLatent-1:0][BiasW-1:0] dense_bias;
+    logic [ShiftW-1:0]                 norm_scale;   // k
+    logic [ShiftW-1:0]                 conv_shift;
+    logic [ShiftW-1:0]                 dense_shift;
+    logic [NumConv-1:0][BiasW-1:0]     conv_bias;    // index 8t+k
+    logic [NumLatent-1:0][BiasW-1:0]   dense_bias;
     logic [NumLatent-1:0][LatentW-1:0] latent_ref;
-    logic [ThreshW-1:0] threshold;
+    logic [ThreshW-1:0]                threshold;
   } sl_fcfg_t;
 
   // PER-CROSSING CONTEXT (datapath)
@@ -222,7 +222,7 @@ package sl_pkg;
     logic zero_sum;
     logic saturated;
     logic weight_err;
-    logic [1:0] slot;           // sl_slot_e of the convolution slot, then merged with the dense slot
+    logic [1:0] slot;  // sl_slot_e of the convolution slot, then merged with the dense slot
     logic [EnergyW-1:0] energy;
   } sl_ctx_t;
 
@@ -238,16 +238,16 @@ package sl_pkg;
   } sl_feat_t;
 
   typedef struct packed {
-    logic [NumLatent-1:0][DenseAccW-1:0] acc; // signed dense accumulators
+    logic [NumLatent-1:0][DenseAccW-1:0] acc;  // signed dense accumulators
     sl_ctx_t ctx;
   } sl_acc_t;
 
   // LANE STATUS
   typedef struct packed {
-    logic locked;
-    logic refused;              // SYNC found with D >= A
-    logic [3:0] delay;          // D in crossings
-    logic [4:0] rotation;
+    logic              locked;
+    logic              refused;       // SYNC found with D >= A
+    logic [3:0]        delay;         // D in crossings
+    logic [4:0]        rotation;
     logic [CycleW-1:0] strobe_cycle;
   } sl_lane_status_t;
 
@@ -261,29 +261,29 @@ package sl_pkg;
 
   typedef struct packed {
     logic [7:0] rdata;
-    logic err;                  // address unmapped or write refused
+    logic       err;    // address unmapped or write refused
   } sl_reg_rsp_t;
 
   // WEIGHT WINDOW (register file to weight store)
   typedef struct packed {
-    logic valid;                // held until done
-    logic write;
-    logic [SramAw-1:0] addr;    // bit 8 is the bank
-    logic [WordW-1:0] wdata;
+    logic              valid;  // held until done
+    logic              write;
+    logic [SramAw-1:0] addr;   // bit 8 is the bank
+    logic [WordW-1:0]  wdata;
   } sl_wreq_t;
 
   typedef struct packed {
-    logic done;                 // one-cycle pulse
-    logic refused;              // write to the active bank
-    logic single_err;
-    logic double_err;
+    logic             done;        // one-cycle pulse
+    logic             refused;     // write to the active bank
+    logic             single_err;
+    logic             double_err;
     logic [WordW-1:0] rdata;
   } sl_wrsp_t;
 
   // WEIGHT BUS (weight store to MAC array)
   typedef struct packed {
-    logic [2:0] valid;                                    // three copies
-    logic [2:0][GroupW-1:0] group;                        // three copies
+    logic [2:0]                                      valid;  // three copies
+    logic [2:0][GroupW-1:0]                          group;  // three copies
     logic [SL_CFG.lanes_per_word-1:0][RingWordW-1:0] word;
   } sl_wbus_t;
 
@@ -295,8 +295,8 @@ package sl_pkg;
 
   // COMMIT HANDSHAKE (sl_timing and sl_weight_store, three copies of each pulse)
   typedef struct packed {
-    logic [2:0] check;          // scan the shadow bank for double errors
-    logic [2:0] swap;           // swap banks and start the loader
+    logic [2:0] check;  // scan the shadow bank for double errors
+    logic [2:0] swap;   // swap banks and start the loader
   } sl_store_cmd_t;
 
   typedef struct packed {
@@ -333,16 +333,16 @@ package sl_pkg;
 
   typedef struct packed {
     logic valid;
-    logic [StampW-1:0] stamp;   // bits 7:4 of the sender crossing
+    logic [StampW-1:0] stamp;  // bits 7:4 of the sender crossing
     sl_frame_t frame;
   } sl_dline_entry_t;
 
   // SLOW CONTROL
   // Used by the slow-control unit only.
   /* verilator lint_off UNUSEDPARAM */
-  localparam int unsigned CounterW = 16;            // upset counter width
-  localparam int unsigned I2cFilterCycles = 24;     // spike filter, 54.5 ns
-  localparam logic [3:0] I2cAddrHigh = 4'b0110;     // upper target address bits
+  localparam int unsigned CounterW = 16;  // upset counter width
+  localparam int unsigned I2cFilterCycles = 24;  // spike filter, 54.5 ns
+  localparam logic [3:0] I2cAddrHigh = 4'b0110;  // upper target address bits
   /* verilator lint_on UNUSEDPARAM */
 
   // WEIGHT STORE PORT OPERATIONS

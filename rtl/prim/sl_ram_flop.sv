@@ -5,12 +5,12 @@ module sl_ram_flop #(
     parameter int unsigned NUM_READ = 1,
     localparam int unsigned AddrW = $clog2(WORDS)
 ) (
-    input  logic                                clk_i,
-    input  logic                                we_i,
-    input  logic [   AddrW-1:0]                 waddr_i,
-    input  logic [   WIDTH-1:0]                 wdata_i,
-    input  logic [NUM_READ-1:0][   AddrW-1:0]   raddr_i,
-    output logic [NUM_READ-1:0][   WIDTH-1:0]   rdata_o
+    input  logic                           clk_i,
+    input  logic                           we_i,
+    input  logic [   AddrW-1:0]            waddr_i,
+    input  logic [   WIDTH-1:0]            wdata_i,
+    input  logic [NUM_READ-1:0][AddrW-1:0] raddr_i,
+    output logic [NUM_READ-1:0][WIDTH-1:0] rdata_o
 );
 
   logic [WIDTH-1:0] mem_q[WORDS];

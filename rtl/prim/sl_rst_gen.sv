@@ -16,8 +16,10 @@ module sl_rst_gen (
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  a_release_together : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    $rose(rst_no[0]) |-> ##[0:1] rst_no[1] && rst_no[2]);
+  a_release_together :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(
+      rst_no[0]
+  ) |-> ##[0:1] rst_no[1] && rst_no[2]);
 `endif
 
 endmodule

@@ -3,12 +3,12 @@ module sl_tmr_reg #(
     parameter int unsigned WIDTH = 1,
     parameter logic [WIDTH-1:0] RESET_VALUE = '0
 ) (
-    input  logic                  clk_i,
-    input  logic [       2:0]     rst_ni,
-    input  logic [       2:0][WIDTH-1:0] d_i,
-    output logic [ WIDTH-1:0]     q_o,
-    output logic [       2:0][WIDTH-1:0] copies_o,
-    output logic                  mismatch_o
+    input  logic                        clk_i,
+    input  logic [      2:0]            rst_ni,
+    input  logic [      2:0][WIDTH-1:0] d_i,
+    output logic [WIDTH-1:0]            q_o,
+    output logic [      2:0][WIDTH-1:0] copies_o,
+    output logic                        mismatch_o
 );
 
   // COPIES
@@ -39,7 +39,8 @@ module sl_tmr_reg #(
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  a_known : assert property (@(posedge clk_i) disable iff (rst_ni != 3'b111) !$isunknown(q_o));
+  a_known :
+  assert property (@(posedge clk_i) disable iff (rst_ni != 3'b111) !$isunknown(q_o));
 `endif
 
 endmodule
