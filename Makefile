@@ -70,6 +70,9 @@ SIM_F := rtl/macros/sim.f
 lint:
 	$(VERILATOR) --lint-only -Wall -f $(RTL_F) -f $(SIM_F) --top-module sl_top
 	slang -f $(RTL_F) -f $(SIM_F) --top sl_top --error-limit 20 -Werror
+	@for f in $$(syn/flist.sh $(RTL_F)); do \
+		verible-verilog-format --verify $$f > /dev/null 2>&1 || { echo "not Verible-formatted: $$f"; exit 1; }; \
+	done
 
 elab:
 	yosys -q -c syn/elab.tcl
