@@ -119,3 +119,4 @@ mutants-draw:
 
 mutants:
 	python3 dv/mutants/run.py --table dv/mutants/mutants.tsv --work $(BUILD)/mutants --jobs $(MUTANT_JOBS)
+	python3 dv/mutants/prove.py --table dv/mutants/mutants.tsv --work $(BUILD)/mutants/eqy

@@ -90,10 +90,21 @@ def main():
             results.append((ident, result))
             print(f"{ident} {result}", flush=True)
 
+    claimed = set()
+    claim_file = args.table.with_name("equivalent.tsv")
+    if claim_file.exists():
+        claimed = {entry.split("\t", 1)[0] for entry in claim_file.read_text().splitlines()[1:]}
+    # A claimed survivor only passes once prove.py has shown the equivalence.
+    results = [(i, "equivalent-claim" if r == "survived" and i in claimed else r) for i, r in results]
+
     killed = sum(1 for _, r in results if r == "killed")
     accepted = sum(1 for i, r in results if r == "survived" and i in waived)
-    bad = [(i, r) for i, r in results if r != "killed" and not (r == "survived" and i in waived)]
-    print(f"mutants: {killed} killed, {accepted} waived, {len(bad)} not killed")
+    accepted_results = ("killed", "equivalent-claim")
+    bad = [(i, r) for i, r in results
+           if r not in accepted_results and not (r == "survived" and i in waived)]
+    claims = sum(1 for _, r in results if r == "equivalent-claim")
+    print(f"mutants: {killed} killed, {claims} claimed equivalent, {accepted} waived, "
+          f"{len(bad)} not killed")
     for ident, result in bad:
         print(f"  {ident}: {result}")
     if len(waived) > 2:

@@ -1,3 +1,5 @@
+#include <array>
+#include <climits>
 #include <cstdio>
 #include <cstdlib>
 #include <cstring>
@@ -57,12 +59,28 @@ uint8_t shower_code(uint64_t seed, int s, int channel, int saturate_per_mille, i
   return static_cast<uint8_t>((std::min(exponent, 15) << 4) | mantissa);
 }
 
+// Words of recent sender crossings are kept, because the model and its
+// variants ask for the same word many times.
+struct ShowerCache {
+  static constexpr int kSize = 1 << 14;
+  std::vector<int> crossing = std::vector<int>(kSize, INT_MIN);
+  std::vector<std::array<uint32_t, kLinks>> words = std::vector<std::array<uint32_t, kLinks>>(kSize);
+};
+
 std::function<uint32_t(int, int)> showers(uint64_t seed, int saturate_per_mille = 0, int empty_per_mille = 20) {
+  auto cache = std::make_shared<ShowerCache>();
   return [=](int s, int link) {
-    uint32_t word = 0;
-    for (int b = 0; b < 4; b++)
-      word |= uint32_t(shower_code(seed, s, 4 * link + b, saturate_per_mille, empty_per_mille)) << (8 * b);
-    return word;
+    int slot = s & (ShowerCache::kSize - 1);
+    if (cache->crossing[slot] != s) {
+      for (int l = 0; l < kLinks; l++) {
+        uint32_t word = 0;
+        for (int b = 0; b < 4; b++)
+          word |= uint32_t(shower_code(seed, s, 4 * l + b, saturate_per_mille, empty_per_mille)) << (8 * b);
+        cache->words[slot][l] = word;
+      }
+      cache->crossing[slot] = s;
+    }
+    return cache->words[slot][link];
   };
 }
 

@@ -6,15 +6,19 @@ TOP_CASES := $(sort $(notdir $(patsubst %/,%,$(dir $(wildcard dv/tests/cases/*/n
 TOP_TESTS ?= model_self uc1_l8_a3 uc1_l16 fast_commands inputs lock_loss orbit_min orbit_3564 orbit_4081 \
 	reset_rst_n reset_link reset_counter uc4 $(addprefix case:,$(TOP_CASES))
 TOP_SIM_F := $(if $(shell grep -s macros/sim.f rtl/sl.f),,-f rtl/macros/sim.f)
-VL_TOP_FLAGS := --cc --exe --build -O2 -j 2 --assert --x-assign unique --x-initial unique \
+VL_TOP_FLAGS := --cc --exe --build -O2 -j 4 --assert --x-assign unique --x-initial unique \
 	-Wno-fatal -Wno-lint -Wno-style
+# Link-time optimization lets GCC specialize the assertion-control queries of
+# the Verilator runtime, which otherwise take about a fifth of the run time.
+VL_TOP_CFLAGS := -std=c++17 -O2 -flto=4 -fipa-cp-clone
+VL_TOP_LDFLAGS := -O2 -flto=4 -fipa-cp-clone
 
 .PHONY: top-build top-test
 
 top-build:
 	@mkdir -p $(TOP_BUILD)/cases
 	$(VERILATOR) $(VL_TOP_FLAGS) -f rtl/sl.f $(TOP_SIM_F) --top-module sl_top \
-		-CFLAGS "-std=c++17 -O2 -I$(abspath dv/model) -I$(abspath dv/top)" \
+		-CFLAGS "$(VL_TOP_CFLAGS) -I$(abspath dv/model) -I$(abspath dv/top)" -LDFLAGS "$(VL_TOP_LDFLAGS)" \
 		$(TOP_SOURCES) -Mdir $(TOP_BUILD)/obj -o sl_top_test > $(TOP_BUILD)/build.log 2>&1 \
 		|| { tail -40 $(TOP_BUILD)/build.log; exit 1; }
 

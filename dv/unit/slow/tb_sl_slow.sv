@@ -508,7 +508,7 @@ module tb_sl_slow;
 
   // One SCL period from a falling edge. SDA is set with zero hold or with
   // the minimum setup, the two corners of the timing.
-  task automatic clock_bit(input logic drive, input logic value, output logic sampled);
+  task automatic bus_bit(input logic drive, input logic value, output logic sampled);
     realtime lead;
     realtime spent;
     lead  = $urandom_range(1) ? 0 : t_low - t_setup;
@@ -539,7 +539,7 @@ module tb_sl_slow;
     scl_drv = 1'b0;
   endtask
 
-  task automatic i2c_start();
+  task automatic bus_start();
     if (!scl_drv) begin
       #(t_low / 2);
       sda_drv = 1'b1;
@@ -552,7 +552,7 @@ module tb_sl_slow;
     scl_drv = 1'b0;
   endtask
 
-  task automatic i2c_stop();
+  task automatic bus_stop();
     #(t_low / 2);
     sda_drv = 1'b0;
     #(t_low / 2);
@@ -562,19 +562,19 @@ module tb_sl_slow;
     #(t_low);
   endtask
 
-  task automatic i2c_send(input logic [7:0] data, output logic ack);
+  task automatic bus_send(input logic [7:0] data, output logic ack);
     logic unused;
     logic sampled;
-    for (int b = 7; b >= 0; b--) clock_bit(1'b1, data[b], unused);
-    clock_bit(1'b1, 1'b1, sampled);
+    for (int b = 7; b >= 0; b--) bus_bit(1'b1, data[b], unused);
+    bus_bit(1'b1, 1'b1, sampled);
     ack = !sampled;
   endtask
 
-  task automatic i2c_receive(input logic last, output logic [7:0] data);
+  task automatic bus_receive(input logic last, output logic [7:0] data);
     logic unused;
     sda_drv = 1'b1;
-    for (int b = 7; b >= 0; b--) clock_bit(1'b0, 1'b0, data[b]);
-    clock_bit(1'b1, last, unused);
+    for (int b = 7; b >= 0; b--) bus_bit(1'b0, 1'b0, data[b]);
+    bus_bit(1'b1, last, unused);
   endtask
 
   function automatic logic [7:0] device(input logic read);
@@ -585,48 +585,144 @@ module tb_sl_slow;
     if (!ack) fail({"NACK on ", what});
   endtask
 
-  task automatic set_pointer(input logic [15:0] addr);
+  task automatic bus_pointer(input logic [15:0] addr);
     logic ack;
-    i2c_start();
-    i2c_send(device(1'b0), ack);
+    bus_start();
+    bus_send(device(1'b0), ack);
     expect_ack(ack, "device address");
-    i2c_send(addr[15:8], ack);
+    bus_send(addr[15:8], ack);
     expect_ack(ack, "register address high byte");
-    i2c_send(addr[7:0], ack);
+    bus_send(addr[7:0], ack);
     expect_ack(ack, "register address low byte");
   endtask
 
-  task automatic reg_write(input logic [15:0] addr, input logic [7:0] data[$]);
+  task automatic bus_write(input logic [15:0] addr, input logic [7:0] data[$]);
     logic ack;
-    set_pointer(addr);
+    bus_pointer(addr);
     foreach (data[i]) begin
-      i2c_send(data[i], ack);
+      bus_send(data[i], ack);
       expect_ack(ack, $sformatf("data byte for %h", addr + 16'(i)));
       model_write(addr + 16'(i), data[i]);
     end
-    i2c_stop();
+    bus_stop();
+  endtask
+
+  // Read transfer from the current pointer, checked against the model
+  task automatic bus_read(input logic [15:0] addr, input int count, input logic stop);
+    logic ack;
+    logic [7:0] data;
+    logic [7:0] expected;
+    bus_start();
+    bus_send(device(1'b1), ack);
+    expect_ack(ack, "device address for read");
+    for (int i = 0; i < count; i++) begin
+      expected = model_read(addr + 16'(i));
+      bus_receive(i == count - 1, data);
+      if (data !== expected) begin
+        fail($sformatf("read %h returned %h, expected %h", addr + 16'(i), data, expected));
+      end
+    end
+    if (stop) bus_stop();
+  endtask
+
+  // BUS PROCESS
+  // Every transfer runs in this one process and the tasks below only hand it
+  // a request. Verilator copies a task into each of its callers, and calling
+  // the bit-level tasks from every test made about 30 MB of C++.
+  typedef enum int {
+    BusStart,
+    BusStop,
+    BusBit,
+    BusSend,
+    BusReceive,
+    BusPointer,
+    BusWrite,
+    BusRead
+  } bus_op_e;
+
+  bus_op_e bus_op;
+  logic bus_busy = 1'b0;
+  logic [15:0] bus_addr;
+  logic [7:0] bus_bytes[$];
+  int bus_count;
+  logic bus_flag;  // drive, last or stop
+  logic bus_value;
+  logic bus_sampled;
+  logic bus_ack;
+  logic [7:0] bus_data;
+
+  initial begin
+    forever begin
+      wait (bus_busy);
+      case (bus_op)
+        BusStart: bus_start();
+        BusStop: bus_stop();
+        BusBit: bus_bit(bus_flag, bus_value, bus_sampled);
+        BusSend: bus_send(bus_bytes[0], bus_ack);
+        BusReceive: bus_receive(bus_flag, bus_data);
+        BusPointer: bus_pointer(bus_addr);
+        BusWrite: bus_write(bus_addr, bus_bytes);
+        BusRead: bus_read(bus_addr, bus_count, bus_flag);
+        default: ;
+      endcase
+      bus_busy = 1'b0;
+    end
+  end
+
+  task automatic bus_request(input bus_op_e op);
+    bus_op   = op;
+    bus_busy = 1'b1;
+    wait (!bus_busy);
+  endtask
+
+  // TRANSFER TASKS
+  task automatic clock_bit(input logic drive, input logic value, output logic sampled);
+    bus_flag  = drive;
+    bus_value = value;
+    bus_request(BusBit);
+    sampled = bus_sampled;
+  endtask
+
+  task automatic i2c_start();
+    bus_request(BusStart);
+  endtask
+
+  task automatic i2c_stop();
+    bus_request(BusStop);
+  endtask
+
+  task automatic i2c_send(input logic [7:0] data, output logic ack);
+    bus_bytes = '{data};
+    bus_request(BusSend);
+    ack = bus_ack;
+  endtask
+
+  task automatic i2c_receive(input logic last, output logic [7:0] data);
+    bus_flag = last;
+    bus_request(BusReceive);
+    data = bus_data;
+  endtask
+
+  task automatic set_pointer(input logic [15:0] addr);
+    bus_addr = addr;
+    bus_request(BusPointer);
+  endtask
+
+  task automatic reg_write(input logic [15:0] addr, input logic [7:0] data[$]);
+    bus_addr  = addr;
+    bus_bytes = data;
+    bus_request(BusWrite);
   endtask
 
   task automatic reg_write1(input logic [15:0] addr, input logic [7:0] data);
     reg_write(addr, '{data});
   endtask
 
-  // Read transfer from the current pointer, checked against the model
   task automatic read_current(input logic [15:0] addr, input int count, input logic stop);
-    logic ack;
-    logic [7:0] data;
-    logic [7:0] expected;
-    i2c_start();
-    i2c_send(device(1'b1), ack);
-    expect_ack(ack, "device address for read");
-    for (int i = 0; i < count; i++) begin
-      expected = model_read(addr + 16'(i));
-      i2c_receive(i == count - 1, data);
-      if (data !== expected) begin
-        fail($sformatf("read %h returned %h, expected %h", addr + 16'(i), data, expected));
-      end
-    end
-    if (stop) i2c_stop();
+    bus_addr  = addr;
+    bus_count = count;
+    bus_flag  = stop;
+    bus_request(BusRead);
   endtask
 
   task automatic reg_check(input logic [15:0] addr, input int count);
