@@ -305,7 +305,7 @@ module sl_frame_builder
   a_pointuse_pulse :
   assert property (@(posedge clk_i) disable iff (in_reset) pointuse_q |=> !pointuse_q);
   a_own_events :
-  assert property (@(posedge clk_i)
+  assert property (@(posedge clk_i) disable iff (rst_ni != 3'b111)
     (evt_q & ~(sl_evt_t'(1) << EvTmrFrame | sl_evt_t'(1) << EvDlineEcc |
                sl_evt_t'(1) << EvStampMismatch | sl_evt_t'(1) << EvDropped)) == '0);
 `endif

@@ -347,8 +347,7 @@ module sl_unpack_norm
   a_features_held :
   assert property (@(posedge clk_i) cycle != FeaturesCycle |=> $stable(features_o));
   a_recip_range :
-  assert property (@(posedge clk_i)
-    cycle == FrameCycle |=> frame_q.recip >= RecipMin && frame_q.recip <= RecipMax);
+  assert property (@(posedge clk_i) recip >= RecipMin && recip <= RecipMax);
 `endif
 
 endmodule

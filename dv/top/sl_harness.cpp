@@ -687,8 +687,7 @@ bool Harness::run_segment(size_t index) {
     }
 
     // INPUTS FOR THIS CYCLE
-    // Assertions are held off through reset and the first crossings of the
-    // slot, because datapath flops are not reset and start with random values.
+    // Assertions are held off until the first slot starts.
     context_->assertOn(cycle_ >= c0 + assert_delay_);
     top_->rst_n = !in_reset;
     top_->i2c_addr = seg.i2c.device() & 7;

@@ -157,7 +157,7 @@ class Harness {
   std::unique_ptr<Vsl_top> top_;
   int64_t cycle_ = 0;
   int failures_ = 0;
-  int64_t assert_delay_ = 8 * kSlotCycles;
+  int64_t assert_delay_ = 0;
   std::vector<std::string> messages_;
 };
 

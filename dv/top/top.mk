@@ -3,7 +3,7 @@ TOP_BUILD := $(BUILD)/top
 TOP_SEED ?= 1
 TOP_SOURCES := $(abspath dv/top/sl_top_test.cpp dv/top/sl_harness.cpp dv/model/sl_model.cpp)
 TOP_CASES := $(sort $(notdir $(patsubst %/,%,$(dir $(wildcard dv/tests/cases/*/network.txt)))))
-TOP_TESTS ?= model_self uc1_l8_a3 uc1_l16 fast_commands inputs lock_loss orbit_min orbit_3564 orbit_4081 \
+TOP_TESTS ?= model_self uc1_l8_a3 uc1_l16 fast_commands inputs lock_loss orbit_min orbit_3564 orbit_4081 uc4_full \
 	reset_rst_n reset_link reset_counter uc4 $(addprefix case:,$(TOP_CASES))
 TOP_SIM_F := $(if $(shell grep -s macros/sim.f rtl/sl.f),,-f rtl/macros/sim.f)
 VL_TOP_FLAGS := --cc --exe --build -O2 -j 4 --assert --x-assign unique --x-initial unique \

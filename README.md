@@ -1,0 +1,93 @@
+# Shoreline-AE
+
+Shoreline-AE is a radiation-tolerant neural autoencoder block for the
+front-end concentrator ASIC of a calorimeter trigger. On every bunch
+crossing it takes 48 trigger-cell channels from 12 input links, encodes
+them with a small convolutional network into 16 nine-bit latent codes, and
+sends one 192-bit frame on 6 output links exactly `L` crossings later
+(`L` from 8 to 16). It runs on one 440 MHz clock, locked to the 40 MHz bunch
+clock, with 11 cycles per crossing. Single-event upsets in control state,
+buffers and weights are corrected without losing a frame.
+
+```
+ link_data x12 ─> sl_link_align ─> sl_unpack_norm ─> sl_mac_array ─> sl_frame_builder ─> out_data x6
+ link_valid x12       ^                  ^             ^      ^             ^              out_strobe
+                      │                  │             │      │             │
+ fcmd, bx_marker ─> sl_timing (slot, crossing, BX and orbit counters, history, commit)
+                                                       │      │
+                                      sl_weight_store (512 x 72 SEC-DED SRAM, loader, repair, scrub)
+                                                              │
+ scl, sda <──> sl_slow_ctrl (I2C target, triplicated register file, upset counters)
+```
+
+## Features
+
+- Fixed latency: a frame for crossing `t` leaves in cycle 0 of crossing
+  `t + L`, with a fixed pipeline depth of 5 crossings from the aligned read.
+- 12 link lanes with 32-rotation SYNC search, lock on two consecutive
+  orbits, stamped SEC-DED alignment buffers and single-lane realignment under
+  traffic.
+- Fast commands from an (8,4) extended Hamming table, three-sample vote,
+  single-error correction and double-error detection.
+- Normalization by a reciprocal table to 8-bit features, a grouped 3x3
+  convolution (3 tiles x 8 filters) and a 96-to-16 dense layer on 224
+  multipliers at 97.4% utilization.
+- Parity-checked weight rings that are repaired from a (72,64) SEC-DED
+  weight SRAM in the next slot, a scrubber, and a reload-window commit that
+  never mixes two weight sets in a frame.
+- L1 anomaly flag, compressed energy sum and CRC-8 in every frame, and a
+  SEC-DED delay line addressed by a crossing sequence counter.
+- Triplicated control state with voter feedback, three reset synchronizers
+  and upset counters readable over I2C.
+
+The interface, registers and arithmetic are specified in
+`doc/interface.rst`. The internal organisation is in
+`doc/microarchitecture.rst` and the review findings in
+`doc/design_review.rst`. Software uses `sw/sl_regs.h`.
+
+## Using it
+
+The test command, which CI runs, is:
+
+```
+make ci
+```
+
+It runs lint (Verilator `-Wall` and slang), elaboration checks in Yosys,
+the unit and top-level tests, the formal proofs and the planted-bug
+(mutant) runs. `make synth` synthesizes the full design for ASAP7 and
+reports slow-corner timing; it is not part of CI.
+
+The tools are Verilator 5, slang, Yosys with `read_slang`, SymbiYosys,
+OpenROAD-flow-scripts for synthesis, and Python 3 with NumPy, onnx and
+onnxruntime (installed by `.ci/run`).
+
+## Measured results
+
+All figures come from runs on this machine. The make target that measured
+each one is named with it.
+
+| Result | Measured | Target | Target of make |
+| --- | --- | --- | --- |
+| Frame timing | every frame of every top-level test in cycle 0 of crossing `t + L`, `out_strobe` once per 11 cycles, zero cycles of deviation | zero deviation | `top-test` |
+| Fixed depth `P` | 5 crossings (`uc1_l8_a3` runs at `L = 8`, `A = 3`) | 5 or fewer | `top-test` |
+| Multiplier utilization | 2,400 products in 2,464 lane-cycles (97.4%) | 97.4% | `unit-mac` |
+| Latent codes against the reference model | bit-exact in every compared frame of 5 encoder cases | bit-exact | `top-test` |
+| Convolution and dense accumulators against onnxruntime | 0 mismatches in 1,110 frames | all match | `encoder-check` |
+| Latent codes within 2 LSB of the floating-point network on the 8-bit features | 99.81% to 100% per case | 99% | `encoder-check` |
+| Latent codes within 2 LSB of a floating-point encoder fed with channel values | 82.8% to 100% per case | 99% | `encoder-check` (missed, see known issues) |
+| Worst setup slack, ASAP7 slow corner, synthesized netlist | +740 ps at 2,270 ps | positive | `synth` |
+| Standard-cell area after synthesis | 46,865 um2, 299,000 cells | | `synth` |
+| Triplicated flops left in the netlist | 2,954 in each of the three copies | three equal sets | `synth` |
+| Formal proofs | triplicated register and output strobe proved unbounded | pass | `formal` |
+| Planted test bugs | MUTANTS | 30, at most two waived | `mutants` |
+
+Timing after synthesis uses ideal clocks and no wires, and the reset nets are
+not yet buffered, so only the data-pin paths are reported. Place and route
+(`make pnr`) has not been run yet: the full design is about 299,000 cells,
+far past what routes here in one piece, and the unit-by-unit layout flow
+is not written.
+
+## Known issues
+
+KNOWN
