@@ -734,6 +734,13 @@ one of its events occurred.
 ECC events of buffer entries that have not been written since the first
 slot are not counted.
 
+An upset in a triplicated register is counted at least once, on the counter
+of its own unit. Where the upset copy feeds the matching copy of another
+triplicated register before the vote repairs it, that register disagrees
+for a cycle too, so the same upset can add one count to that register's
+counter as well (for example a timing copy seen by the frame builder, or
+the weight store's result copy loaded into its bus register).
+
 Configuration commit
 --------------------
 

@@ -1,0 +1,48 @@
+# Fault-injection campaign on sl_top: single flop flips against an unflipped run.
+BUILD ?= build
+VERILATOR ?= verilator
+SHELL := /bin/bash
+
+FI_BUILD := $(BUILD)/fi
+FI_SEED ?= 1
+FI_JOBS ?= 4
+FI_CI_FLIPS ?= 4000
+FI_FULL_FLIPS ?= 20000
+FI_ARGS ?=
+FI_SOURCES := $(abspath dv/fi/sl_fi.cpp dv/top/sl_harness.cpp dv/model/sl_model.cpp)
+FI_SIM_F := $(if $(shell grep -s macros/sim.f rtl/sl.f),,-f rtl/macros/sim.f)
+VL_FI_COMMON := --no-assert --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style
+VL_FI_FLAGS := --cc --exe --build -O2 -j 2 $(VL_FI_COMMON) --public-flat-rw --savable
+
+.PHONY: fi-build fi-ci fi-full
+
+# The flop list comes from the elaborated tree, so it follows the RTL.
+fi-build:
+	@mkdir -p $(FI_BUILD)
+	$(VERILATOR) --json-only $(VL_FI_COMMON) -f rtl/sl.f $(FI_SIM_F) --top-module sl_top \
+		-Mdir $(FI_BUILD)/json > $(FI_BUILD)/json.log 2>&1 || { tail -20 $(FI_BUILD)/json.log; exit 1; }
+	$(VERILATOR) --json-only $(VL_FI_COMMON) -DSYNTHESIS -f rtl/sl.f $(FI_SIM_F) --top-module sl_top \
+		-Mdir $(FI_BUILD)/json_synth > $(FI_BUILD)/json.log 2>&1 || { tail -20 $(FI_BUILD)/json.log; exit 1; }
+	python3 dv/fi/flops.py $(FI_BUILD)/json/Vsl_top.tree.json $(FI_BUILD)/json_synth/Vsl_top.tree.json \
+		$(FI_BUILD)/flops.txt
+	$(VERILATOR) $(VL_FI_FLAGS) -f rtl/sl.f $(FI_SIM_F) --top-module sl_top \
+		-CFLAGS "-std=c++17 -O2 -I$(abspath dv/model) -I$(abspath dv/top)" \
+		$(FI_SOURCES) -Mdir $(FI_BUILD)/obj -o sl_fi > $(FI_BUILD)/build.log 2>&1 \
+		|| { tail -40 $(FI_BUILD)/build.log; exit 1; }
+
+# One process makes the unflipped run and forks FI_JOBS workers that share
+# its checkpoints. A crash, a time-out or a missing worker result fails the run.
+define fi_run
+	@rm -f $(FI_BUILD)/$(1).log
+	timeout $(3) $(FI_BUILD)/obj/sl_fi --flops $(FI_BUILD)/flops.txt --seed $(FI_SEED) --flips $(2) \
+		--jobs $(FI_JOBS) $(FI_ARGS) +verilator+rand+reset+2 +verilator+seed+$(FI_SEED) \
+		> $(FI_BUILD)/$(1).log 2>&1; echo "exit $$?" >> $(FI_BUILD)/$(1).log
+	@python3 dv/fi/summary.py $(FI_JOBS) $(2) $(FI_BUILD)/$(1).log > $(FI_BUILD)/$(1).txt; \
+		status=$$?; cat $(FI_BUILD)/$(1).txt; exit $$status
+endef
+
+fi-ci: fi-build
+	$(call fi_run,ci,$(FI_CI_FLIPS),1200)
+
+fi-full: fi-build
+	$(call fi_run,full,$(FI_FULL_FLIPS),7200)

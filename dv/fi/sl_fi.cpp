@@ -1,0 +1,843 @@
+#include <algorithm>
+#include <array>
+#include <chrono>
+#include <cinttypes>
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <fstream>
+#include <map>
+#include <set>
+#include <sstream>
+#include <string>
+#include <vector>
+
+#include <sys/wait.h>
+#include <unistd.h>
+
+#include "Vsl_top.h"
+#include "sl_harness.h"
+#include "sl_model.h"
+#include "verilated.h"
+#include "verilated_save.h"
+#include "verilated_syms.h"
+
+using namespace sl;
+
+namespace {
+
+// RANDOM NUMBERS
+uint64_t mix(uint64_t value) {
+  value += 0x9E3779B97F4A7C15ull;
+  value = (value ^ (value >> 30)) * 0xBF58476D1CE4E5B9ull;
+  value = (value ^ (value >> 27)) * 0x94D049BB133111EBull;
+  return value ^ (value >> 31);
+}
+
+struct Random {
+  uint64_t state;
+  explicit Random(uint64_t seed) : state(seed) {}
+  uint64_t next() { return state = mix(state); }
+  int range(int lo, int hi) { return lo + static_cast<int>(next() % uint64_t(hi - lo + 1)); }
+};
+
+// OPTIONS
+struct Options {
+  std::string flops = "build/fi/flops.txt";
+  uint64_t seed = 1;
+  int flips = 2000;
+  int shard = 0;
+  int shards = 1;
+  int span = 1536;       // crossings in which flips land
+  int interval = 8;      // crossings between checkpoints
+  int window = 24;       // crossings watched after a flip
+  int sram_window = 64;  // the scrubber needs a full sweep
+  int extend = 128;      // further crossings allowed for the state to recover
+  int jobs = 1;
+  bool list = false;
+};
+
+// STIMULUS
+uint8_t shower_code(uint64_t seed, int s, int channel) {
+  uint64_t h = mix(seed ^ (uint64_t(s) * 0x100000001B3ull));
+  if (h % 1000 < 20) return 0;
+  int tile = channel / 16;
+  int y = (channel % 16) / 4;
+  int x = channel % 4;
+  uint64_t th = mix(h + tile * 7919);
+  int noise = static_cast<int>(mix(th + channel) % 16);
+  uint8_t floor_code = static_cast<uint8_t>(noise < 10 ? 0 : noise - 9);
+  if (th % 10 < 3) return floor_code;
+  int cy = static_cast<int>((th >> 8) % 4);
+  int cx = static_cast<int>((th >> 12) % 4);
+  int peak = 4 + static_cast<int>((th >> 16) % 11);
+  int distance = std::abs(y - cy) + std::abs(x - cx);
+  int exponent = peak - 2 * distance;
+  if (exponent <= 0) return floor_code;
+  if ((th >> 24) % 1000 < 5 && distance == 0) return 0xFF;
+  return static_cast<uint8_t>((std::min(exponent, 15) << 4) | (mix(th ^ channel) % 16));
+}
+
+std::vector<uint8_t> le16(int value) { return {static_cast<uint8_t>(value), static_cast<uint8_t>(value >> 8)}; }
+
+struct Plan {
+  Segment segment;
+  int start = 0;  // first crossing of the campaign span
+};
+
+// Traffic as in use case 1 on a short orbit, with on-time ORBIT_START codes
+// so that the fast-command path is busy during the span. Biases stay at
+// their reset values because every I2C byte costs about 360 crossings.
+bool build_plan(const Options& options, Plan* plan) {
+  Segment& seg = plan->segment;
+  const uint64_t seed = options.seed;
+  const int latency = 12;
+  const int align = 5;
+  const int orbit_len = 64;
+
+  Random random(seed * 7 + 3);
+  for (int l = 0; l < kLinks; l++) {
+    seg.stim.links[l].delay = random.range(0, align - 1);
+    seg.stim.links[l].offset = random.range(0, 31);
+    seg.stim.links[l].strobe_cycle = random.range(0, 10);
+  }
+  seg.stim.data = [seed](int s, int link) {
+    uint32_t word = 0;
+    for (int b = 0; b < 4; b++) word |= uint32_t(shower_code(seed, s, 4 * link + b)) << (8 * b);
+    return word;
+  };
+
+  // Weights and configuration
+  Weights weights;
+  for (auto& tile : weights.conv)
+    for (auto& filter : tile)
+      for (auto& row : filter)
+        for (auto& w : row) w = static_cast<int8_t>(random.range(-31, 31));
+  for (auto& latent : weights.dense)
+    for (auto& w : latent) w = static_cast<int8_t>(random.range(-31, 31));
+  FrameConfig config;
+  config.norm_scale = 7;
+  config.conv_shift = 5;
+  config.dense_shift = 7;
+  config.threshold = 900;
+
+  const int setup = 60;
+  BackdoorWrite load;
+  load.crossing = setup;
+  load.bank = 1;
+  auto words = bank_words(weights);
+  for (int w = 0; w < kBankWords; w++) load.words.push_back({w, words[w]});
+  seg.stim.backdoor.push_back(load);
+  seg.write(setup, 0x0010,
+            {static_cast<uint8_t>(latency), static_cast<uint8_t>(align), static_cast<uint8_t>(orbit_len),
+             static_cast<uint8_t>(orbit_len >> 8), static_cast<uint8_t>(config.norm_scale),
+             static_cast<uint8_t>(config.conv_shift), static_cast<uint8_t>(config.dense_shift)});
+  seg.write(setup, 0x0018, le16(config.threshold));
+  int commit = seg.write(setup, 0x0002, {0x01});
+  const I2cOp& op = seg.i2c.ops()[commit];
+  int landed = crossing_of(seg.i2c.bytes()[op.last_byte].fall[8] + kLandMargin);
+  seg.set_fcmd(landed + 40, kFcmdOrbitStart);
+
+  // Steady state, then counters and errors cleared
+  Model preview = seg.preview();
+  if (!preview.problems().empty() || preview.commits().empty() || preview.commits()[0].first < 0) return false;
+  int steady = preview.commits()[0].first + 2 * orbit_len + 24;
+  int clear = seg.write(steady, 0x0002, {0x06});
+  plan->start = seg.op_done(clear) + 16;
+
+  int tail = std::max(options.window, options.sram_window) + options.extend + 2 * options.interval;
+  seg.stim.crossings = plan->start + options.span + tail;
+  preview = seg.preview();
+  for (int x = steady; x < seg.stim.crossings; x++) {
+    if (x > landed + 40 && preview.timebase(x).bx == orbit_len - 1) seg.set_fcmd(x, kFcmdOrbitStart);
+  }
+  return true;
+}
+
+// FLOPS
+enum class Kind { kTmr, kEcc, kRing, kDatapath, kExcluded };
+const char* kind_name(Kind kind) {
+  switch (kind) {
+    case Kind::kTmr: return "triplicated";
+    case Kind::kEcc: return "ecc";
+    case Kind::kRing: return "ring";
+    case Kind::kDatapath: return "datapath";
+    default: return "excluded";
+  }
+}
+
+struct Flop {
+  std::string name;
+  uint8_t* data = nullptr;
+  int bits = 0;  // per element
+  int elements = 1;
+  int ent_size = 0;
+  Kind kind = Kind::kDatapath;
+  std::string group;  // class detail, for the tables
+  std::string reason;
+  int counter = -1;       // counter that must see the flip
+  int counter_min = 1;
+  int counter_max = 1;
+  bool free_state = false;  // allowed to differ from the unflipped run once the flip is handled
+  uint64_t first_bit = 0;
+  size_t offset = 0;
+};
+
+const std::map<std::string, int> kUnitCounter = {{"u_timing", 0}, {"u_align", 1}, {"u_norm", 2}, {"u_mac", 3},
+                                                 {"u_store", 4},  {"u_frame", 5}, {"u_slow", 6}};
+
+void classify(Flop& flop) {
+  const std::string& n = flop.name;
+  auto has = [&](const char* text) { return n.find(text) != std::string::npos; };
+  std::string leaf = n.substr(n.rfind('.') + 1);
+  std::string unit;
+  for (const auto& entry : kUnitCounter) {
+    if (has(("sl_top." + entry.first + ".").c_str())) unit = entry.first;
+  }
+
+  if (leaf == "copy_q" && has(".g_copy[")) {
+    flop.kind = Kind::kTmr;
+    flop.group = "sl_tmr_reg copies";
+    flop.counter = unit.empty() ? -1 : kUnitCounter.at(unit);
+    flop.free_state = has("u_counters.u_count.");
+  } else if (has("u_rst_gen.") && leaf == "sync_q") {
+    flop.kind = Kind::kTmr;
+    flop.group = "reset synchronizers";
+    flop.counter_min = 0;
+  } else if (leaf == "mem_q") {
+    flop.kind = Kind::kEcc;
+    if (unit == "u_align") {
+      flop.group = "alignment buffers";
+      flop.counter = kCntAlignEcc;
+      flop.counter_min = 0;  // counted only when the entry is read before it is rewritten
+    } else if (unit == "u_frame") {
+      flop.group = "delay line";
+      flop.counter = kCntDlineEcc;
+      flop.counter_min = 0;
+    } else if (unit == "u_timing") {
+      flop.group = "crossing history";
+      flop.counter = kCntHistEcc;
+      flop.counter_min = 0;
+      flop.counter_max = 2;  // two read ports
+    } else {
+      flop.group = "other flop arrays";
+    }
+  } else if (leaf == "mem" && has("u_sram.")) {
+    flop.kind = Kind::kEcc;
+    flop.group = "weight SRAM";
+    flop.counter = kCntSramSingle;
+    flop.counter_max = 2;  // a loader or repair read may meet the word before the scrubber
+  } else if (leaf == "ring_q" && has("u_mac.g_ring[")) {
+    flop.kind = Kind::kRing;
+    flop.group = "weight rings";
+    flop.counter = kCntRingRepair;
+  } else {
+    flop.kind = Kind::kDatapath;
+    flop.group = unit.empty() ? "sl_top" : unit;
+  }
+
+  // A repair read or a scrub write-back takes SRAM port cycles, and the
+  // scrubber then runs at another phase for good, so the port and scrub
+  // sequencing is left out of the recovery check.
+  if (unit == "u_store" && !(leaf == "mem" && has("u_sram."))) flop.free_state = true;
+}
+
+struct FlopTable {
+  std::vector<Flop> flops;
+  std::vector<size_t> injectable;  // indices of flops that take flips
+  uint64_t total_bits = 0;
+  size_t snapshot_bytes = 0;
+};
+
+// Every flop named in the list must be public in the model, so that an RTL
+// change that the model build missed fails here rather than shrinking the list.
+bool enumerate(VerilatedContext& context, const std::string& list, FlopTable* table, std::string* error) {
+  const VerilatedScopeNameMap* scopes = context.scopeNameMap();
+  if (!scopes) {
+    *error = "no public scopes";
+    return false;
+  }
+  std::map<std::string, const VerilatedScope*> scope_of;
+  for (const auto& entry : *scopes) scope_of[entry.first] = entry.second;
+
+  std::ifstream in(list);
+  if (!in) {
+    *error = "cannot read the flop list " + list;
+    return false;
+  }
+  std::string path;
+  std::string module;
+  std::string tag;
+  while (in >> path >> module >> tag) {
+    size_t dot = path.rfind('.');
+    auto scope = scope_of.find("TOP." + path.substr(0, dot));
+    const VerilatedVarNameMap* vars = scope == scope_of.end() ? nullptr : scope->second->varsp();
+    auto var = vars ? vars->find(path.substr(dot + 1).c_str()) : VerilatedVarNameMap::const_iterator();
+    if (tag == "test") {
+      Flop flop;
+      flop.name = path;
+      flop.kind = Kind::kExcluded;
+      bool made = path.find("._V") != std::string::npos || path.find(".__V") != std::string::npos;
+      flop.reason = made ? "assertion history made by the simulator, test only"
+                         : "testbench reference for an assertion, absent with SYNTHESIS";
+      table->flops.push_back(flop);
+      continue;
+    }
+    if (!vars || var == vars->end()) {
+      *error = "flop " + path + " is not public in the model";
+      return false;
+    }
+    const VerilatedVar& v = var->second;
+    Flop flop;
+    flop.name = path;
+    flop.data = static_cast<uint8_t*>(v.datap());
+    flop.bits = v.entBits();
+    for (int d = 0; d < v.udims(); d++) flop.elements *= v.elements(d + 1);
+    flop.ent_size = static_cast<int>(v.totalSize() / flop.elements);
+    if (!flop.data || flop.bits <= 0 || flop.ent_size * 8 < flop.bits) {
+      *error = "unexpected layout of " + flop.name;
+      return false;
+    }
+    classify(flop);
+    table->flops.push_back(flop);
+  }
+  std::sort(table->flops.begin(), table->flops.end(), [](const Flop& a, const Flop& b) { return a.name < b.name; });
+  for (size_t i = 0; i < table->flops.size(); i++) {
+    Flop& flop = table->flops[i];
+    flop.offset = table->snapshot_bytes;
+    table->snapshot_bytes += size_t(flop.ent_size) * flop.elements;
+    if (flop.kind == Kind::kExcluded) continue;
+    flop.first_bit = table->total_bits;
+    table->total_bits += uint64_t(flop.bits) * flop.elements;
+    table->injectable.push_back(i);
+  }
+  if (table->injectable.empty()) {
+    *error = "the flop list is empty";
+    return false;
+  }
+  return true;
+}
+
+void snapshot(const FlopTable& table, std::vector<uint8_t>* out) {
+  out->resize(table.snapshot_bytes);
+  for (const Flop& flop : table.flops) {
+    if (flop.data) std::memcpy(out->data() + flop.offset, flop.data, size_t(flop.ent_size) * flop.elements);
+  }
+}
+
+bool bit_of(const uint8_t* base, const Flop& flop, int element, int bit) {
+  return (base[size_t(element) * flop.ent_size + bit / 8] >> (bit % 8)) & 1;
+}
+
+// First differing bit of a flop between two snapshots, or -1
+int64_t first_difference(const Flop& flop, const std::vector<uint8_t>& a, const std::vector<uint8_t>& b) {
+  const uint8_t* pa = a.data() + flop.offset;
+  const uint8_t* pb = b.data() + flop.offset;
+  if (std::memcmp(pa, pb, size_t(flop.ent_size) * flop.elements) == 0) return -1;
+  for (int e = 0; e < flop.elements; e++) {
+    for (int bit = 0; bit < flop.bits; bit++) {
+      if (bit_of(pa, flop, e, bit) != bit_of(pb, flop, e, bit)) return int64_t(e) * flop.bits + bit;
+    }
+  }
+  return -1;
+}
+
+std::string bit_name(const Flop& flop, int64_t index) {
+  char text[64];
+  if (flop.elements > 1)
+    snprintf(text, sizeof text, "[%" PRId64 "][%" PRId64 "]", index / flop.bits, index % flop.bits);
+  else
+    snprintf(text, sizeof text, "[%" PRId64 "]", index);
+  return flop.name + text;
+}
+
+// UPSET COUNTERS
+struct CounterView {
+  const Flop* copies[3] = {nullptr, nullptr, nullptr};
+  bool ok() const { return copies[0] && copies[1] && copies[2]; }
+  std::array<uint32_t, kCounters> read(const std::vector<uint8_t>& snap) const {
+    std::array<uint32_t, kCounters> value{};
+    for (int i = 0; i < kCounters; i++) {
+      for (int bit = 0; bit < 16; bit++) {
+        int votes = 0;
+        for (const Flop* copy : copies) votes += bit_of(snap.data() + copy->offset, *copy, 0, 16 * i + bit);
+        if (votes >= 2) value[i] |= 1u << bit;
+      }
+    }
+    return value;
+  }
+};
+
+// GOLDEN RUN
+struct Inputs {
+  std::array<uint32_t, kLinks> link_data;
+  uint16_t link_valid;
+  uint8_t fcmd;
+  uint8_t pins;  // rst_n, bx_marker, scl_i, sda_i, i2c_addr
+};
+
+struct Golden {
+  std::vector<Inputs> inputs;
+  std::vector<uint8_t> outputs;  // out_strobe, sda_oe
+  std::vector<FrameWords> frames;  // out_data in cycle 0, per crossing
+  std::vector<std::vector<uint8_t>> states;
+  std::vector<std::vector<uint8_t>> snaps;
+};
+
+class MemorySave : public VerilatedSerialize {
+ public:
+  explicit MemorySave(std::vector<uint8_t>* out) : out_(out) {
+    out_->clear();
+    m_isOpen = true;
+    header();
+  }
+  void finish() {
+    trailer();
+    flush();
+    m_isOpen = false;
+  }
+  void flush() override {
+    out_->insert(out_->end(), m_bufp, m_cp);
+    m_cp = m_bufp;
+  }
+
+ private:
+  std::vector<uint8_t>* out_;
+};
+
+class MemoryRestore : public VerilatedDeserialize {
+ public:
+  explicit MemoryRestore(const std::vector<uint8_t>& in) : in_(in) {
+    m_isOpen = true;
+    m_cp = m_bufp;
+    m_endp = m_bufp;
+    header();
+  }
+  void finish() {
+    trailer();
+    m_isOpen = false;
+  }
+
+ protected:
+  void fill() override {
+    size_t keep = m_endp - m_cp;
+    std::memmove(m_bufp, m_cp, keep);
+    m_cp = m_bufp;
+    m_endp = m_bufp + keep;
+    size_t room = bufferSize() - keep;
+    size_t count = std::min(room, in_.size() - position_);
+    std::memcpy(m_endp, in_.data() + position_, count);
+    position_ += count;
+    m_endp += count;
+  }
+
+ private:
+  const std::vector<uint8_t>& in_;
+  size_t position_ = 0;
+};
+
+Inputs capture_inputs(const Vsl_top& top) {
+  Inputs in;
+  for (int l = 0; l < kLinks; l++) in.link_data[l] = top.link_data[l];
+  in.link_valid = static_cast<uint16_t>(top.link_valid);
+  in.fcmd = top.fcmd;
+  in.pins = static_cast<uint8_t>((top.rst_n & 1) | (top.bx_marker & 1) << 1 | (top.scl_i & 1) << 2 |
+                                 (top.sda_i & 1) << 3 | (top.i2c_addr & 7) << 4);
+  return in;
+}
+
+void apply_inputs(Vsl_top& top, const Inputs& in, bool golden_oe) {
+  for (int l = 0; l < kLinks; l++) top.link_data[l] = in.link_data[l];
+  top.link_valid = in.link_valid;
+  top.fcmd = in.fcmd;
+  top.rst_n = in.pins & 1;
+  top.bx_marker = (in.pins >> 1) & 1;
+  top.scl_i = (in.pins >> 2) & 1;
+  // The controller level is recovered from the recorded pin and the open drain
+  bool controller = ((in.pins >> 3) & 1) || golden_oe;
+  top.sda_i = controller && !top.sda_oe;
+  top.i2c_addr = (in.pins >> 4) & 7;
+}
+
+void clock(Vsl_top& top, VerilatedContext& context) {
+  top.clk = 0;
+  top.eval();
+  context.timeInc(1);
+  top.clk = 1;
+  top.eval();
+  context.timeInc(1);
+}
+
+// INJECTION
+struct Injection {
+  int index = 0;
+  size_t flop = 0;
+  int64_t bit = 0;
+  int64_t cycle = 0;  // campaign cycle, 0 is cycle 0 of the first span crossing
+};
+
+struct Outcome {
+  std::vector<std::pair<int, FrameWords>> spoiled;  // span crossing and the frame seen
+  bool strobe_slip = false;
+  bool sda_disturbed = false;
+  bool weight_err_ok = true;
+  std::string latent;
+  int crossings = 0;  // watched after the flip
+  std::array<int64_t, kCounters> delta{};
+};
+
+std::string frame_difference(const Frame& golden, const Frame& seen) {
+  std::string text;
+  if (golden.tag != seen.tag) text += " tag";
+  if (golden.status != seen.status)
+    text += " status " + status_names(golden.status) + "->" + status_names(seen.status);
+  if (golden.anomaly != seen.anomaly) text += " anomaly";
+  for (int g = 0; g < kLatent; g++) {
+    if (golden.latent[g] != seen.latent[g]) {
+      text += " latent";
+      break;
+    }
+  }
+  if (golden.energy != seen.energy) text += " energy";
+  if (golden.crc != seen.crc) text += " crc";
+  return text;
+}
+
+struct Campaign {
+  Options options;
+  FlopTable table;
+  Golden golden;
+  CounterView counters;
+  Vsl_top* top = nullptr;
+  VerilatedContext* context = nullptr;
+  int start = 0;
+  int64_t span_cycles = 0;
+
+  int64_t checkpoint_cycle(size_t k) const { return int64_t(k) * options.interval * kSlotCycles; }
+
+  Injection draw(int index) const {
+    Random random(mix(options.seed * 1000003ull + uint64_t(index)));
+    Injection injection;
+    injection.index = index;
+    uint64_t bit = random.next() % table.total_bits;
+    auto it = std::upper_bound(table.injectable.begin(), table.injectable.end(), bit,
+                               [&](uint64_t b, size_t f) { return b < table.flops[f].first_bit; });
+    injection.flop = *(it - 1);
+    injection.bit = int64_t(bit - table.flops[injection.flop].first_bit);
+    injection.cycle = int64_t(random.next() % uint64_t(span_cycles));
+    return injection;
+  }
+
+  void flip(const Injection& injection) {
+    const Flop& flop = table.flops[injection.flop];
+    int element = static_cast<int>(injection.bit / flop.bits);
+    int bit = static_cast<int>(injection.bit % flop.bits);
+    flop.data[size_t(element) * flop.ent_size + bit / 8] ^= static_cast<uint8_t>(1u << (bit % 8));
+  }
+
+  Outcome run(const Injection& injection) {
+    Outcome outcome;
+    outcome.crossings = 0;
+    const Flop& flop = table.flops[injection.flop];
+    size_t k = static_cast<size_t>(injection.cycle / checkpoint_cycle(1));
+    int watch = flop.group == "weight SRAM" ? options.sram_window : options.window;
+    size_t end = k + 1;
+    while (checkpoint_cycle(end) < injection.cycle + int64_t(watch) * kSlotCycles) end++;
+    size_t last = std::min(golden.states.size() - 1, end + options.extend / options.interval);
+
+    MemoryRestore restore(golden.states[k]);
+    restore >> *top;
+    restore.finish();
+
+    std::vector<uint8_t> snap;
+    for (int64_t cycle = checkpoint_cycle(k);; cycle++) {
+      if (cycle % checkpoint_cycle(1) == 0) {
+        size_t at = static_cast<size_t>(cycle / checkpoint_cycle(1));
+        if (at >= end) {
+          snapshot(table, &snap);
+          if (at == end) {
+            auto seen = counters.read(snap);
+            auto expected = counters.read(golden.snaps[at]);
+            for (int i = 0; i < kCounters; i++) outcome.delta[i] = int64_t(seen[i]) - int64_t(expected[i]);
+          }
+          std::string differs;
+          for (const Flop& f : table.flops) {
+            if (f.free_state || f.kind == Kind::kExcluded) continue;
+            int64_t d = first_difference(f, snap, golden.snaps[at]);
+            if (d >= 0) {
+              differs = bit_name(f, d);
+              break;
+            }
+          }
+          outcome.crossings = static_cast<int>((cycle - injection.cycle) / kSlotCycles);
+          if (differs.empty()) break;
+          if (at >= last) {
+            outcome.latent = differs;
+            break;
+          }
+        }
+      }
+      const int x = static_cast<int>(cycle / kSlotCycles);
+      const int c = static_cast<int>(cycle % kSlotCycles);
+      const uint8_t expected_out = golden.outputs[cycle];
+      apply_inputs(*top, golden.inputs[cycle], expected_out & 2);
+
+      // Outputs of the previous edge
+      bool strobe = top->out_strobe;
+      if (strobe != (expected_out & 1)) outcome.strobe_slip = true;
+      if (bool(top->sda_oe) != bool(expected_out & 2)) outcome.sda_disturbed = true;
+      if (c == 0) {
+        FrameWords words;
+        for (int j = 0; j < 6; j++) words[j] = top->out_data[j];
+        if (words != golden.frames[x]) outcome.spoiled.push_back({x, words});
+      }
+
+      if (cycle == injection.cycle) flip(injection);
+      clock(*top, *context);
+    }
+    return outcome;
+  }
+};
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  Options options;
+  for (int i = 1; i < argc; i++) {
+    std::string arg = argv[i];
+    auto value = [&]() { return i + 1 < argc ? std::string(argv[++i]) : std::string(); };
+    if (arg == "--flops") options.flops = value();
+    else if (arg == "--seed") options.seed = std::strtoull(value().c_str(), nullptr, 0);
+    else if (arg == "--flips") options.flips = std::atoi(value().c_str());
+    else if (arg == "--span") options.span = std::atoi(value().c_str());
+    else if (arg == "--window") options.window = std::atoi(value().c_str());
+    else if (arg == "--list") options.list = true;
+    else if (arg == "--jobs") options.jobs = std::max(1, std::atoi(value().c_str()));
+    else if (arg == "--shard") {
+      std::string s = value();
+      if (std::sscanf(s.c_str(), "%d/%d", &options.shard, &options.shards) != 2 || options.shards < 1) {
+        std::printf("bad --shard %s\n", s.c_str());
+        return 2;
+      }
+    } else if (arg[0] != '+') {
+      std::printf("unknown option %s\n", arg.c_str());
+      return 2;
+    }
+  }
+
+  Plan plan;
+  if (!build_plan(options, &plan)) {
+    std::printf("FAIL the stimulus plan could not be built\n");
+    return 1;
+  }
+
+  // GOLDEN RUN
+  // The harness checks every frame of this run against the reference model,
+  // and the hook records inputs, outputs and checkpoints over the span.
+  Campaign campaign;
+  campaign.options = options;
+  campaign.start = plan.start;
+  campaign.span_cycles = int64_t(options.span) * kSlotCycles;
+  const int first = plan.start;
+  const int last = plan.segment.stim.crossings - 1;
+  std::string error;
+  bool enumerated = false;
+  Harness harness({plan.segment}, "fi_golden", options.seed, argc, argv);
+  harness.cycle_hook = [&](Vsl_top& top, VerilatedContext& context, int x, int c) {
+    if (!enumerated) {
+      enumerated = true;
+      campaign.top = &top;
+      campaign.context = &context;
+      if (!enumerate(context, options.flops, &campaign.table, &error)) return;
+      for (const Flop& flop : campaign.table.flops) {
+        for (int k = 0; k < 3; k++) {
+          if (flop.name == "sl_top.u_slow.u_counters.u_count.g_copy[" + std::to_string(k) + "].copy_q")
+            campaign.counters.copies[k] = &flop;
+        }
+      }
+      if (!campaign.counters.ok()) error = "upset counter copies not found";
+    }
+    if (x < first || x >= last || !error.empty()) return;
+    Golden& g = campaign.golden;
+    g.inputs.push_back(capture_inputs(top));
+    g.outputs.push_back(static_cast<uint8_t>((top.out_strobe & 1) | (top.sda_oe & 1) << 1));
+    if (c == 0) {
+      FrameWords words;
+      for (int j = 0; j < 6; j++) words[j] = top.out_data[j];
+      g.frames.push_back(words);
+      if ((x - first) % options.interval == 0) {
+        g.states.emplace_back();
+        MemorySave save(&g.states.back());
+        save << top;
+        save.finish();
+        g.snaps.emplace_back();
+        snapshot(campaign.table, &g.snaps.back());
+      }
+    }
+  };
+  auto started = std::chrono::steady_clock::now();
+  bool golden_ok = harness.run();
+  double golden_seconds = std::chrono::duration<double>(std::chrono::steady_clock::now() - started).count();
+  if (!error.empty()) {
+    std::printf("FAIL %s\n", error.c_str());
+    return 1;
+  }
+  if (!golden_ok) {
+    std::printf("FAIL the unflipped run does not match the reference model\n");
+    return 1;
+  }
+  std::printf("golden run: %d crossings in %.1f s, span crossings %d to %d, %zu checkpoints\n", last, golden_seconds,
+              first, first + options.span - 1, campaign.golden.states.size());
+
+  // FLOP CLASSES
+  const FlopTable& table = campaign.table;
+  if (options.list || options.shard == 0) {
+    std::map<std::string, std::pair<uint64_t, int>> groups;
+    std::map<std::string, uint64_t> kinds;
+    for (const Flop& flop : table.flops) {
+      uint64_t bits = uint64_t(flop.bits) * flop.elements;
+      std::string key = std::string(kind_name(flop.kind)) + " / " + (flop.kind == Kind::kExcluded ? flop.reason : flop.group);
+      groups[key].first += bits;
+      groups[key].second++;
+      kinds[kind_name(flop.kind)] += bits;
+    }
+    for (const auto& [key, count] : groups) std::printf("CLASS %s: %" PRIu64 " bits in %d variables\n", key.c_str(), count.first, count.second);
+    for (const auto& [key, bits] : kinds) std::printf("KIND %s %" PRIu64 "\n", key.c_str(), bits);
+    for (const Flop& flop : table.flops) {
+      if (flop.kind == Kind::kExcluded) std::printf("EXCLUDED %s (%s)\n", flop.name.c_str(), flop.reason.c_str());
+    }
+    if (options.list) {
+      for (const Flop& flop : table.flops)
+        std::printf("FLOP %s %s %d x %d\n", kind_name(flop.kind), flop.name.c_str(), flop.elements, flop.bits);
+      return 0;
+    }
+  }
+
+  // INJECTIONS
+  // The workers fork after the unflipped run and share its checkpoints.
+  campaign.context->assertOn(false);
+  std::fflush(stdout);
+  std::vector<pid_t> workers;
+  int worker = 0;
+  for (; worker < options.jobs; worker++) {
+    pid_t pid = fork();
+    if (pid < 0) {
+      std::printf("FAIL cannot start worker %d\n", worker);
+      return 1;
+    }
+    if (pid == 0) break;
+    workers.push_back(pid);
+  }
+  if (worker == options.jobs) {
+    bool ok = true;
+    for (size_t w = 0; w < workers.size(); w++) {
+      int status = 0;
+      waitpid(workers[w], &status, 0);
+      if (!WIFEXITED(status) || WEXITSTATUS(status) != 0) {
+        std::printf("FAIL worker %zu ended abnormally (status 0x%X)\n", w, status);
+        ok = false;
+      }
+    }
+    return ok ? 0 : 1;
+  }
+  struct Tally {
+    uint64_t flips = 0;
+    uint64_t misses = 0;
+    uint64_t spoiled = 0;
+    uint64_t latent = 0;
+    uint64_t counted = 0;
+  };
+  std::map<std::string, Tally> tally;
+  std::map<std::string, uint64_t> causes;
+  started = std::chrono::steady_clock::now();
+  const int stride = options.shards * options.jobs;
+  for (int index = options.shard * options.jobs + worker; index < options.flips; index += stride) {
+    Injection injection = campaign.draw(index);
+    const Flop& flop = table.flops[injection.flop];
+    Outcome outcome = campaign.run(injection);
+    const auto& golden_frames = campaign.golden.frames;
+
+    // MISSES
+    std::vector<std::string> found;
+    bool wrong_crossing = false;
+    for (const auto& [x, words] : outcome.spoiled) {
+      for (int y = std::max(0, x - 16); y <= x + 16 && y < static_cast<int>(golden_frames.size()); y++) {
+        if (y != x && words == golden_frames[y] && !(unpack_frame(words).status & kEmpty)) wrong_crossing = true;
+      }
+    }
+    if (outcome.strobe_slip) found.push_back("latency slip (out_strobe)");
+    if (wrong_crossing) found.push_back("latency slip (frame on another crossing)");
+    if (outcome.sda_disturbed) found.push_back("sda_oe disturbed");
+    bool protected_state = flop.kind == Kind::kTmr || flop.kind == Kind::kEcc;
+    if (protected_state && !outcome.spoiled.empty()) found.push_back("frame spoiled by protected state");
+    if (!protected_state && outcome.spoiled.size() > 1) found.push_back("more than one frame spoiled");
+    if (flop.kind == Kind::kRing) {
+      for (const auto& spoiled : outcome.spoiled) {
+        if (!(unpack_frame(spoiled.second).status & kWeightErr)) {
+          found.push_back("ring frame without WEIGHT_ERR");
+          break;
+        }
+      }
+    }
+    std::string counter_text;
+    bool counter_ok = true;
+    for (int i = 0; i < kCounters; i++) {
+      int64_t d = outcome.delta[i];
+      if (d) counter_text += " " + std::to_string(i) + ":" + (d > 0 ? "+" : "") + std::to_string(d);
+      if (flop.kind == Kind::kDatapath) continue;
+      bool reset_tree = flop.group == "reset synchronizers" && i <= 6 && d >= 0;
+      if (i == flop.counter) counter_ok = counter_ok && d >= flop.counter_min && d <= flop.counter_max;
+      else if (!reset_tree) counter_ok = counter_ok && d == 0;
+    }
+    if (!counter_ok) found.push_back("upset counter");
+    if (flop.counter >= 0 && outcome.delta[flop.counter] > 0) tally[flop.group].counted++;
+
+    // REPORT
+    char where[160];
+    int64_t absolute = int64_t(campaign.start) * kSlotCycles + injection.cycle;
+    snprintf(where, sizeof where, "crossing %" PRId64 " cycle %" PRId64, absolute / kSlotCycles,
+             absolute % kSlotCycles);
+    std::string frames;
+    for (const auto& [x, words] : outcome.spoiled) {
+      Frame golden_frame = unpack_frame(golden_frames[x]);
+      frames += " " + std::to_string(campaign.start + x) + ":" + frame_difference(golden_frame, unpack_frame(words)) + ";";
+    }
+    Tally& t = tally[flop.group];
+    t.flips++;
+    t.spoiled += outcome.spoiled.size();
+    for (const std::string& cause : found) causes[cause]++;
+    if (!found.empty()) {
+      t.misses++;
+      std::string list;
+      for (const std::string& cause : found) list += (list.empty() ? "" : ", ") + cause;
+      std::printf("MISS [%s] %s (%s) at %s; frames%s counters%s\n", list.c_str(),
+                  bit_name(flop, injection.bit).c_str(), flop.group.c_str(), where, frames.empty() ? " none" : frames.c_str(),
+                  counter_text.empty() ? " unchanged" : counter_text.c_str());
+      std::fflush(stdout);
+    }
+    if (!outcome.latent.empty()) {
+      t.latent++;
+      std::printf("LATENT %s (%s) at %s: %s still differs %d crossings later\n", bit_name(flop, injection.bit).c_str(),
+                  flop.group.c_str(), where, outcome.latent.c_str(), outcome.crossings);
+      std::fflush(stdout);
+    }
+    if (std::getenv("SL_FI_VERBOSE"))
+      std::printf("FLIP %d %s at %s; frames%s counters%s\n", index, bit_name(flop, injection.bit).c_str(), where,
+                  frames.c_str(), counter_text.c_str());
+  }
+
+  double seconds = std::chrono::duration<double>(std::chrono::steady_clock::now() - started).count();
+  uint64_t flips = 0;
+  uint64_t misses = 0;
+  for (const auto& [group, t] : tally) {
+    flips += t.flips;
+    misses += t.misses;
+    std::printf("STAT %s|%" PRIu64 "|%" PRIu64 "|%" PRIu64 "|%" PRIu64 "|%" PRIu64 "\n", group.c_str(), t.flips, t.misses,
+                t.spoiled, t.latent, t.counted);
+  }
+  for (const auto& [cause, count] : causes) std::printf("CAUSE %s|%" PRIu64 "\n", cause.c_str(), count);
+  std::printf("RESULT worker %d flips %" PRIu64 " misses %" PRIu64 " seconds %.1f\n", options.shard * options.jobs + worker,
+              flips, misses, seconds);
+  std::fflush(stdout);
+  _exit(0);
+}
