@@ -10,7 +10,7 @@ VL_UNIT_FLAGS := --binary --timing --assert -Wall -Wno-fatal -Wno-DECLFILENAME \
 	--x-assign unique --x-initial unique -O2 -j $(JOBS)
 
 .PHONY: all ci lint elab test unit $(addprefix unit-,$(UNITS)) encoder-check regs-check gen-check \
-	formal synth mutants mutants-draw clean
+	formal synth mutants mutants-draw mutants-redraw clean
 
 all: ci
 
@@ -92,6 +92,7 @@ synth:
 	@test $$(wc -l < $(SYN_DIR)/copies.txt) -eq 3
 
 include dv/top/top.mk
+include dv/fi/fi.mk
 
 # PLANTED TEST BUGS
 # The table was drawn once with mutants-draw and is only ever extended.
@@ -116,6 +117,15 @@ MUTANT_JOBS ?= 4
 mutants-draw:
 	python3 dv/mutants/draw.py --control $(MUTANT_CONTROL) --datapath $(MUTANT_DATAPATH) \
 		--count 30 --table dv/mutants/mutants.tsv --test $(MUTANT_TESTS)
+
+# A row that does not build leaves the table, and a later draw of its class replaces it.
+REDRAW_KIND ?= datapath
+REDRAW_COUNT ?= 2
+REDRAW_SEED ?= shoreline-redraw-1
+mutants-redraw:
+	python3 dv/mutants/draw.py --control $(MUTANT_CONTROL) --datapath $(MUTANT_DATAPATH) \
+		--count $(REDRAW_COUNT) --kind $(REDRAW_KIND) --seed $(REDRAW_SEED) \
+		--table dv/mutants/mutants.tsv --test $(MUTANT_TESTS)
 
 mutants:
 	python3 dv/mutants/run.py --table dv/mutants/mutants.tsv --work $(BUILD)/mutants --jobs $(MUTANT_JOBS)

@@ -77,6 +77,7 @@ def main():
     parser.add_argument("--seed", default="shoreline")
     parser.add_argument("--table", type=pathlib.Path, required=True)
     parser.add_argument("--test", nargs="+", default=[], help="file=test pairs")
+    parser.add_argument("--kind", choices=["both", "control", "datapath"], default="both")
     args = parser.parse_args()
 
     tests = dict(pair.split("=", 1) for pair in args.test)
@@ -85,14 +86,17 @@ def main():
     if args.table.exists():
         existing = [r for r in args.table.read_text().splitlines() if r and not r.startswith("#")][1:]
     taken = {tuple(r.split("\t")[2:4]) for r in existing}
-    next_id = len(existing) + 1
+    next_id = max((int(r.split("\t")[0][1:]) for r in existing), default=0) + 1
     for kind, files in (("control", args.control), ("datapath", args.datapath)):
+        if args.kind not in ("both", kind):
+            continue
+        count = args.count // 2 if args.kind == "both" else args.count
         pool = [f"{f}:{n}" for f in files for n, _ in candidate_lines(pathlib.Path(f))]
         pool = [p for p in pool if tuple(p.rsplit(":", 1)) not in taken]
         source = args.table.parent / f".random-{kind}"
         source.write_bytes(random_bytes(f"{args.seed}-{kind}"))
         drawn = subprocess.run(
-            ["shuf", "-n", str(args.count // 2), f"--random-source={source}"],
+            ["shuf", "-n", str(count), f"--random-source={source}"],
             input="\n".join(sorted(pool)) + "\n",
             capture_output=True,
             text=True,

@@ -1,4 +1,4 @@
-"""Proves with eqy that a surviving planted test bug leaves its module equivalent to the original."""
+"""Proves with Yosys equivalence checking that a surviving planted test bug leaves its module unchanged."""
 
 import argparse
 import pathlib
@@ -33,16 +33,26 @@ def prove(row, files, work, timeout):
     gate_file.write_text("".join(text))
     gold = [str(pathlib.Path(f).resolve()) for f in files]
     gate = [str(gate_file.resolve()) if f == file_name else p for f, p in zip(files, gold)]
+
+    # Gold and gate are elaborated alike, then matched signal by signal and
+    # proved with a two-cycle induction, as eqy does within each partition.
+    def load(sources, name):
+        return (
+            f"read_slang {' '.join(sources)} --top {module}\n"
+            f"proc\nflatten\nmemory\nopt -full\nrename {module} {name}\ndesign -stash {name}\n"
+        )
+
     script = (
-        f"[gold]\nread_slang {' '.join(gold)} --top {module}\nprep -top {module}\n\n"
-        f"[gate]\nread_slang {' '.join(gate)} --top {module}\nprep -top {module}\n\n"
-        "[strategy sat]\nuse sat\ndepth 5\n"
+        load(gold, "gold") + load(gate, "gate")
+        + "design -copy-from gold -as gold gold\ndesign -copy-from gate -as gate gate\n"
+        + "equiv_make gold gate equiv\nhierarchy -top equiv\nasync2sync\n"
+        + "equiv_simple -seq 2\nequiv_induct -seq 2\nequiv_status -assert\n"
     )
-    config = folder / f"{ident}.eqy"
+    config = folder / f"{ident}.ys"
     config.write_text(script)
     try:
         result = subprocess.run(
-            ["eqy", "-f", "-d", str(folder / "run"), str(config)],
+            ["yosys", "-q", "-l", str(folder / "yosys.log"), "-s", str(config)],
             capture_output=True,
             text=True,
             timeout=timeout,
@@ -50,8 +60,7 @@ def prove(row, files, work, timeout):
         )
     except subprocess.TimeoutExpired:
         return "timeout"
-    (folder / "eqy.log").write_text(result.stdout + result.stderr)
-    if result.returncode == 0 and "Successfully proved designs equivalent" in result.stdout:
+    if result.returncode == 0:
         return "equivalent"
     return "not-equivalent"
 
@@ -61,6 +70,7 @@ def main():
     parser.add_argument("--table", type=pathlib.Path, required=True)
     parser.add_argument("--work", type=pathlib.Path, required=True)
     parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--only", nargs="*", default=[])
     args = parser.parse_args()
 
     rows = {}
@@ -72,6 +82,8 @@ def main():
     failed = 0
     for entry in claims.read_text().splitlines()[1:]:
         ident, file_list, _ = entry.split("\t", 2)
+        if args.only and ident not in args.only:
+            continue
         files = flatten("rtl/sl_common.f") + flatten(file_list)
         result = prove(rows[ident], files, args.work, args.timeout)
         print(f"{ident} {result}", flush=True)
