@@ -14,7 +14,7 @@ def flatten(file_list):
     return result.stdout.split()
 
 
-def prove(row, files, work, timeout):
+def prove(row, files, internal, work, timeout):
     ident, _, file_name, line, _, old, new, _ = row
     text = pathlib.Path(file_name).read_text().splitlines(keepends=True)
     matches = [i for i, t in enumerate(text) if t.strip() == old]
@@ -34,6 +34,14 @@ def prove(row, files, work, timeout):
     gold = [str(pathlib.Path(f).resolve()) for f in files]
     gate = [str(gate_file.resolve()) if f == file_name else p for f, p in zip(files, gold)]
 
+    # Internal signals that the bug changes on purpose are left unmatched, so
+    # only the ports and the remaining state must agree.
+    blacklist = ""
+    if internal:
+        names = folder / "internal.txt"
+        names.write_text("\n".join(internal) + "\n")
+        blacklist = f"-blacklist {names}"
+
     # Gold and gate are elaborated alike, then matched signal by signal and
     # proved with a two-cycle induction, as eqy does within each partition.
     def load(sources, name):
@@ -45,7 +53,7 @@ def prove(row, files, work, timeout):
     script = (
         load(gold, "gold") + load(gate, "gate")
         + "design -copy-from gold -as gold gold\ndesign -copy-from gate -as gate gate\n"
-        + "equiv_make gold gate equiv\nhierarchy -top equiv\nasync2sync\n"
+        + f"equiv_make {blacklist} gold gate equiv\nhierarchy -top equiv\nasync2sync\n"
         + "equiv_simple -seq 2\nequiv_induct -seq 2\nequiv_status -assert\n"
     )
     config = folder / f"{ident}.ys"
@@ -81,11 +89,12 @@ def main():
     claims = args.table.with_name("equivalent.tsv")
     failed = 0
     for entry in claims.read_text().splitlines()[1:]:
-        ident, file_list, _ = entry.split("\t", 2)
+        ident, file_list, internal, _ = entry.split("\t", 3)
         if args.only and ident not in args.only:
             continue
         files = flatten("rtl/sl_common.f") + flatten(file_list)
-        result = prove(rows[ident], files, args.work, args.timeout)
+        names = [] if internal == "-" else internal.split()
+        result = prove(rows[ident], files, names, args.work, args.timeout)
         print(f"{ident} {result}", flush=True)
         failed += result != "equivalent"
     print(f"equivalence: {failed} not proved")
