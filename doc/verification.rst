@@ -138,3 +138,20 @@ with ``shuf`` across the units by ``dv/mutants/draw.py`` (15 in control
 logic, 15 in the datapath), each with the operator that made it and the test
 that must catch it. ``make mutants`` applies each to a copy of the tree and
 runs its test. A build error or a wall-clock time-out is not a kill.
+
+Two rows of the first draw did not build (a generate ``if`` turned into its
+opposite) and left the table, and ``make mutants-redraw`` drew two datapath
+rows in their place.
+
+- 23 are killed by their unit testbench.
+- 5 survive because they cannot change any output (loops running one past
+  the last index, an initial value that is always overwritten, read views of
+  unmapped addresses). ``dv/mutants/prove.py`` proves each equivalent to the
+  original module with Yosys equivalence checking (``equiv_make``,
+  ``equiv_simple`` and ``equiv_induct``, the engine that eqy runs on each
+  partition). eqy itself did not finish partitioning the normalizer within
+  15 minutes, so it is not used. The claims and reasons are in
+  ``dv/mutants/equivalent.tsv``.
+- 2 are waived, with their reasons in ``dv/mutants/waivers.tsv``: M09 changes
+  the activation of idle lanes whose products never reach a sum, and M28 is
+  an out-of-range generate loop that slang rejects and Verilator accepts.

@@ -67,7 +67,7 @@ onnxruntime (installed by `.ci/run`).
 All figures come from runs on this machine. The make target that measured
 each one is named with it.
 
-| Result | Measured | Target | Target of make |
+| Result | Measured | Target | Make target |
 | --- | --- | --- | --- |
 | Frame timing | every frame of every top-level test in cycle 0 of crossing `t + L`, `out_strobe` once per 11 cycles, zero cycles of deviation | zero deviation | `top-test` |
 | Fixed depth `P` | 5 crossings (`uc1_l8_a3` runs at `L = 8`, `A = 3`) | 5 or fewer | `top-test` |
@@ -77,10 +77,10 @@ each one is named with it.
 | Latent codes within 2 LSB of the floating-point network on the 8-bit features | 99.81% to 100% per case | 99% | `encoder-check` |
 | Latent codes within 2 LSB of a floating-point encoder fed with channel values | 82.8% to 100% per case | 99% | `encoder-check` (missed, see known issues) |
 | Worst setup slack, ASAP7 slow corner, synthesized netlist | +740 ps at 2,270 ps | positive | `synth` |
-| Standard-cell area after synthesis | 46,865 um2, 299,000 cells | | `synth` |
+| Standard-cell area after synthesis | 46,865 µm², 299,000 cells | | `synth` |
 | Triplicated flops left in the netlist | 2,954 in each of the three copies | three equal sets | `synth` |
 | Formal proofs | triplicated register and output strobe proved unbounded | pass | `formal` |
-| Planted test bugs | MUTANTS | 30, at most two waived | `mutants` |
+| Planted test bugs | 23 of 30 killed by their tests, 5 proved equivalent, 2 waived with reasons | 30, at most two waived | `mutants` |
 
 Timing after synthesis uses ideal clocks and no wires, and the reset nets are
 not yet buffered, so only the data-pin paths are reported. Place and route
@@ -90,4 +90,32 @@ is not written.
 
 ## Known issues
 
-KNOWN
+Each line is a check that is unmet, a weakness found by a test, a probe or
+by reasoning, or a part not yet built.
+
+- The latent codes agree within 2 LSB with a floating-point encoder fed
+  with the channel values for only 82.8% (`ae_trained`) and 88.7%
+  (`ae_random0`) of codes, against the 99% target (`encoder-check`). The
+  floor to 8-bit features loses up to one LSB per feature and the trained
+  convolution amplifies it. Against the floating-point network fed with the
+  block's own 8-bit features the figure is 99.8% to 100%.
+- Place and route (`make pnr`) is not written and has not been run, and the
+  synthesized netlist has not been simulated from X in Icarus.
+- Upsets have not been injected into the synthesized netlist, and the
+  fault-injection campaign runs on the RTL only.
+- `pointuse_done`, the frame builder's report that the first new-set frame
+  has passed it, reaches the commit sequencer as one wire. An upset there can
+  end a commit's pending state a few crossings early.
+- The SYNC word overlaps itself by one bit. A data word of
+  `{SYNC[30:0], 1}` just before SYNC at rotation 31 makes the lowest-rotation
+  rule pick rotation 0, so a link whose data repeated that pattern every orbit
+  would lock at a wrong rotation.
+- The normalizer uses twelve 22 x 9 multipliers although the decoded values
+  have only 5 significant bits, so a 5 x 9 multiplier and a shift would do.
+- The weight store serves a waiting window access in free cycles of the last
+  loader slot, before `load_done`.
+- The commit sequencer does not wait for the SRAM initialization after reset.
+  A commit cannot arrive over I2C within those 512 cycles.
+- The top-level tests run on one seed, and the model does not predict
+  `LOAD_FAIL`, `COMMIT_SRAM` or SRAM upsets at the top level. These are
+  tested in `unit-store` and `unit-timing` only.
