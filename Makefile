@@ -24,6 +24,7 @@ ci:
 	$(MAKE) encoder-check
 	$(MAKE) formal
 	$(MAKE) mutants
+	$(MAKE) coverage
 
 test:
 	$(MAKE) gen-check regs-check
@@ -93,6 +94,7 @@ synth:
 
 include dv/top/top.mk
 include dv/fi/fi.mk
+include dv/cov/cov.mk
 
 # PLANTED TEST BUGS
 # The table was drawn once with mutants-draw and is only ever extended.
