@@ -3,6 +3,8 @@ SHELL := /bin/bash
 export TMPDIR := /tmp
 
 BUILD ?= build
+FLOW_HOME ?= /opt/orfs/flow
+export FLOW_HOME
 VERILATOR ?= verilator
 JOBS ?= 2
 UNITS := prim align norm mac store timing frame slow
