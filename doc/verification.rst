@@ -155,3 +155,27 @@ rows in their place.
 - 2 are waived, with their reasons in ``dv/mutants/waivers.tsv``: M09 changes
   the activation of idle lanes whose products never reach a sum, and M28 is
   an out-of-range generate loop that slang rejects and Verilator accepts.
+
+Coverage
+--------
+
+``make coverage`` builds the unit testbenches and the top-level harness with
+Verilator's line and branch coverage in ``build/cov``, runs them, merges the
+data and checks it with ``dv/cov/report.py`` against 90% of lines and
+branches in ``rtl/``. Exclusions are listed with their reasons in
+``dv/cov/exclusions.tsv``: functions that only run while the design is
+elaborated, and two case defaults that cannot be reached. The test plan's
+cover points are ``cover property`` statements in ``dv/cov/sl_cover.sv``,
+bound into the RTL, and every one must be hit.
+
+Verilator counts lines of procedural code only, so continuous assignments
+are measured through the branches of their conditional operators, and
+``sl_top``, ``sl_voter``, ``sl_rst_gen`` and the package have no points. It
+also does not count a branch that leaves a function by an early ``return``,
+which leaves a few reachable branches in ``sl_link_align``,
+``sl_mac_array`` and ``sl_regfile`` reported as missed. The one real gap is
+the shadow-bank copy waiting for the SRAM port in ``sl_weight_loader``,
+which needs a ring repair during the copy.
+
+The target leaves out ``uc4_full``, whose 13 minutes under coverage added no
+line or branch over the other tests when measured.

@@ -80,6 +80,7 @@ each one is named with it.
 | Standard-cell area after synthesis | 46,865 µm², 299,000 cells | | `synth` |
 | Triplicated flops left in the netlist | 2,954 in each of the three copies | three equal sets | `synth` |
 | Formal proofs | triplicated register and output strobe proved unbounded | pass | `formal` |
+| RTL line and branch coverage | 99.1% of lines, 96.6% of branches, all 20 cover points hit | 90% | `coverage` |
 | Planted test bugs | 23 of 30 killed by their tests, 5 proved equivalent, 2 waived with reasons | 30, at most two waived | `mutants` |
 
 Timing after synthesis uses ideal clocks and no wires, and the reset nets are
