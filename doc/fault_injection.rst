@@ -5,7 +5,8 @@ We flip single flops of ``sl_top`` in a Verilator model and compare every
 output frame with an unflipped run of the same stimulus. The unflipped run
 goes through the top-level harness, so each of its frames is also checked
 against the reference model. The campaign covers use case 2 of the
-requirements: 20,000 flips of random flop bits at random cycles.
+requirements: 20,000 flips of single flop bits, split between a stimulus
+with I2C idle and one that commits a new set while I2C transfers run.
 
 How a flip is run
 -----------------
@@ -14,13 +15,9 @@ The model is built with ``--public-flat-rw``, ``--savable`` and
 ``--no-assert`` in ``build/fi``. A flip that breaks an internal assertion
 is expected, so assertions are off and the campaign judges the ports only.
 
-- The stimulus is use-case-1 traffic on a 64-crossing orbit with ``L = 12``
-  and ``A = 5``, twelve locked links with delays of 0 to 4 and an on-time
-  ``ORBIT_START`` on every orbit. Biases stay at their reset values to keep
-  the I2C set-up short.
 - During the unflipped run the harness hook records the inputs and outputs
-  of every cycle of a 1,536-crossing span and saves the model state every
-  eight crossings.
+  of every cycle of the span and saves the model state every eight
+  crossings.
 - A flip restores the checkpoint before its cycle, replays the recorded
   inputs and inverts the bit after the inputs of its cycle are applied, so
   the flipped value is seen by the logic of that cycle.
@@ -33,8 +30,68 @@ The upset counters and the sequencing of the SRAM port and scrubber are
 left out of the state comparison. A repair read or a scrub write-back
 shifts the scrubber to another phase for good, which is correct behaviour.
 
-The process forks four workers after the unflipped run, and they share the
-checkpoints. The campaign reaches about 51 flips per second on four cores.
+Each stimulus runs in its own process, which forks four workers after the
+unflipped run, and the workers share the checkpoints.
+
+Stimuli
+-------
+
+The flips are split evenly between two stimuli, selected with
+``--stimulus``. Both run twelve locked links with delays of 0 to 4, ``L =
+12``, ``A = 5`` and an on-time ``ORBIT_START`` on every orbit.
+
+- ``idle`` is use-case-1 traffic on a 64-crossing orbit. No commit runs
+  and I2C is idle during its 1,536-crossing span. Biases stay at their
+  reset values to keep the I2C set-up short.
+- ``commit`` loads a second set during its span. New weights go into the
+  shadow bank by backdoor and new shadow registers over I2C (``L = 13``,
+  ``A = 6``, new shifts, scale and threshold) before the span. The span
+  opens with the ``COMMIT`` write, then a read of ``LATENCY`` runs through
+  the reload window, and a write of ``THRESHOLD`` follows once the commit
+  has ended. The span is about 4,900 crossings, and I2C is busy for all of
+  it.
+
+The orbit of the commit stimulus is 256 crossings long. A written byte
+lands somewhere in a range of about 64 crossings, so on a 64-crossing
+orbit the model cannot tell which window the commit takes. The ``COMMIT``
+write is moved in steps of three crossings until the model can tell.
+
+In the idle stimulus the bit and the cycle of a flip are drawn uniformly.
+In the commit stimulus half of the flips, chosen at random, are drawn that
+way, and the rest go to one of the target areas below, chosen with equal
+weight, with the bit and cycle drawn uniformly within the area. The areas
+hold few bits for a short time, and a uniform draw would reach them a
+handful of times.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Area
+     - Flops
+     - Time
+   * - Commit state
+     - ``u_timing.u_commit``, ``u_slow.u_regfile.u_commit`` and ``u_ctrl``
+     - from the commit write landing to the end of the copy
+   * - Loader and weight bus
+     - ``u_store.u_loader``, ``u_bus``, ``u_port`` and ``u_win``
+     - from the window crossing ``x_w`` to the loader done
+   * - Weight rings
+     - ``u_mac.g_ring[q].u_ring.ring_q``
+     - from ``x_w`` to the loader done
+   * - Active configuration
+     - ``u_tcfg``, ``u_frame.u_active`` and ``u_switch``, ``u_mac.u_cfg`` and
+       ``u_switch``, ``u_norm.u_scale``, ``u_store.u_active``
+     - two crossings before the orbit boundary to one after ``x_0``
+   * - I2C target
+     - ``u_slow.u_target``
+     - during the three transfers
+   * - I2C filters and register file
+     - ``u_slow.u_scl_filter``, ``u_sda_filter``, ``u_sync`` and ``u_regfile``
+     - during the three transfers
+
+A flip during a transfer whose state has not recovered by the end of the
+watch is followed until the transfer has landed, so that a wrong register
+write is seen.
 
 Flop classes
 ------------
@@ -53,7 +110,7 @@ campaign stops.
      - Flops
      - Bits
    * - Triplicated
-     - ``sl_tmr_reg`` copies ``g_copy[k].copy_q`` (129 variables)
+     - ``sl_tmr_reg`` copies ``g_copy[k].copy_q`` (43 registers)
      - 8,898
    * -
      - Reset synchronizers in ``u_rst_gen``
@@ -75,9 +132,9 @@ campaign stops.
      - 17,248
    * - Datapath
      - Everything else, by unit: ``u_mac`` 10,272, ``u_align`` 3,544,
-       ``u_norm`` 3,322, ``u_frame`` 1,664, ``u_store`` 547, ``u_timing`` 92,
+       ``u_norm`` 2,487, ``u_frame`` 1,660, ``u_store`` 547, ``u_timing`` 92,
        ``u_slow`` 11
-     - 19,452
+     - 18,613
 
 The datapath class includes the registered read ports of the flop arrays
 (``rdata_o``) and the read registers of the SRAM macros (``rd_out``).
@@ -97,11 +154,15 @@ A flip is a miss when any of these holds:
 - ``out_strobe`` differs from the unflipped run in any cycle, or a frame
   equals a non-empty unflipped frame of another crossing within 16
   crossings (latency slip);
-- ``sda_oe`` differs from the unflipped run;
+- ``sda_oe`` differs from the unflipped run, which covers every byte read
+  over I2C;
 - a triplicated or ECC flop changed any frame;
 - a ring or datapath flop changed more than one frame;
 - a frame changed by a ring flop does not carry ``WEIGHT_ERR``;
-- the upset counters disagree with the table below.
+- the upset counters disagree with the table below;
+- a register-file register, after the vote, differs from the unflipped run
+  at the end of the watch, which for a flip during a transfer lasts until
+  the transfer has landed.
 
 .. list-table::
    :header-rows: 1
@@ -109,7 +170,8 @@ A flip is a miss when any of these holds:
    * - Flop
      - Counter increments against the unflipped run
    * - ``sl_tmr_reg`` copy
-     - exactly one on the counter of its unit (0 to 6), none elsewhere
+     - one on the counter of its unit (0 to 6), plus one on the counter of
+       every unit whose registers took the bad copy, none elsewhere
    * - Reset synchronizer
      - any on counters 0 to 6, none elsewhere
    * - Alignment buffer
@@ -125,93 +187,162 @@ A flip is a miss when any of these holds:
    * - Datapath
      - not checked
 
+A register took the bad copy when, in a cycle between the flip and the
+counter check, the same copy index of that register disagreed alone with
+the other two. The flipped register itself does not count. When the taker
+is in the flipped register's own unit, its counter may go up by two. These
+are the cases that the counting paragraph of the interface specification
+allows. A triplicated flip that is counted nowhere is still a miss.
+
 A buffer entry is counted only when it is read before it is rewritten, so
-zero is allowed there. Flips whose state still differs at the end of the
-watch are printed as ``LATENT`` and counted apart.
+zero is allowed there. Two more cases of the commit stimulus allow zero:
+
+- an SRAM word of the bank that the copy rewrites, flipped between 64
+  crossings before the commit write lands and the end of the commit,
+  because the copy may overwrite it before any read;
+- a ring word flipped between ``x_w`` and the loader done, because the
+  loader may rewrite it before a frame reads it.
+
+The commit check and the loader take SRAM port cycles from the scrubber,
+so an SRAM flip in the same interval is watched until 64 crossings after
+the end of the commit. Flips whose state still differs at the end of the watch
+are printed as ``LATENT`` and counted apart.
 
 Results
 -------
 
-Seed 1, 20,000 flips, 391 s with four workers.
+The numbers below were measured with ``make -f dv/fi/fi.mk fi-full``, seed
+1, 10,000 flips per stimulus and four workers. The idle stimulus took
+151 s and the commit stimulus 174 s, each after an unflipped run of 10 s
+and 27 s. The whole target took 6 minutes, including an incremental build.
 
 .. list-table::
    :header-rows: 1
 
    * - Group
-     - Flips
+     - Idle flips
+     - Commit flips
      - Misses
      - Frames changed
      - Counted
    * - ``sl_tmr_reg`` copies
-     - 1,914
-     - 5
+     - 941
+     - 4,415
      - 0
-     - 1,914
+     - 0
+     - 5,356
    * - Reset synchronizers
+     - 1
      - 1
      - 0
      - 0
      - 0
    * - Weight SRAM
-     - 7,939
+     - 4,013
+     - 1,923
+     - 1
      - 0
-     - 0
-     - 7,939
+     - 5,923
    * - Alignment buffers
-     - 1,786
+     - 874
+     - 476
      - 0
      - 0
-     - 360
+     - 262
    * - Delay line
-     - 705
+     - 349
+     - 174
      - 0
      - 0
-     - 91
+     - 68
    * - Crossing history
-     - 57
+     - 28
+     - 17
      - 0
      - 0
-     - 43
+     - 34
    * - Weight rings
-     - 3,680
+     - 1,835
+     - 1,815
      - 0
-     - 3,622
-     - 3,680
+     - 2,731
+     - 3,616
    * - Datapath
-     - 3,918
+     - 1,959
+     - 1,179
      - 0
-     - 919
+     - 717
      - not checked
 
+The commit stimulus reached its target areas as follows. A flip is listed
+under an area when its flop and cycle fall in it, whether it was drawn
+for the area or uniformly.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Area
+     - Flips
+     - Misses
+     - Frames changed
+   * - Commit state
+     - 861
+     - 0
+     - 0
+   * - Loader and weight bus
+     - 843
+     - 0
+     - 0
+   * - Weight rings during loading
+     - 893
+     - 0
+     - 9
+   * - Active configuration at the switch
+     - 821
+     - 0
+     - 0
+   * - I2C target
+     - 800
+     - 0
+     - 0
+   * - I2C filters and register file
+     - 1,377
+     - 0
+     - 0
+
 No flip slipped the latency, disturbed ``sda_oe``, changed a frame from
-protected state, or changed more than one frame. Every frame changed by a
-ring flip carried ``WEIGHT_ERR``. No flip left state behind.
+protected state, changed more than one frame or left a register-file
+register different after a transfer. Every frame changed by a ring flip
+carried ``WEIGHT_ERR``. No flip left state behind, and no triplicated flip
+went uncounted.
 
-The five misses are all counter misses of triplicated registers whose
-copies feed the next stage copy by copy:
+Of the triplicated flips, 22 were counted on more than one counter or
+twice, and all of them were explained by a register that took the bad
+copy. The widest case is the commit pulse ``u_timing.u_commit.u_pulse``.
+A flip of one of its copies is taken by ``u_frame.u_switch``,
+``u_mac.u_switch`` and ``u_norm.u_scale`` and adds one count each on
+counters 0, 2, 3 and 5.
 
-- Three flips in ``u_timing.u_commit.u_tcfg`` and ``u_timing.u_count.u_phase``
-  were counted on counter 0 and also on counter 5, because the frame
-  builder votes the same copies at the point of use (for example copy 0
-  bit 17 of ``u_tcfg`` in cycle 10 of crossing 9938).
-- Two flips in ``u_store.u_result`` were counted twice on counter 4,
-  because the bad copy is loaded into the matching copy of the bus
-  register before it is outvoted (for example copy 2 bit 14 in cycle 5 of
-  crossing 9323).
+The one miss is a weight SRAM word counted three times. Bit 55 of word 11
+of bank 0, the bank of the new set, was flipped in cycle 9 of crossing
+14403, after the commit check and before the window. Counter 7 went up
+in crossing 14433, while the loader ran, and in crossings 14450 and 14454,
+while the copy ran. The loader and the copy both read the new bank, and a
+single error is counted on every corrected read until the scrubber writes
+the word back, so three counts agree with the specification. No frame was
+affected. The rule of one or two counts does not foresee the copy read
+and has to be widened for words of the new bank during a commit. We have
+not traced which port client made the third read.
 
-No frame was affected in either case. The specification does not say
-whether one upset may be counted in two cycles or in two units, so the
-rule or the specification has to be settled.
-
-The campaign hits the reset synchronizers once in 20,000 flips because
-they hold six bits, so their result says little.
+The ``fi-ci`` target ran 4,000 flips (2,000 per stimulus) without a miss
+in 90 s, including an incremental build.
 
 Running
 -------
 
 ``make -f dv/fi/fi.mk fi-build`` builds the model and the flop list.
-The ``fi-ci`` target runs the first 4,000 flips of the seed-1 list (about
-two minutes after the build), and ``fi-full`` runs all 20,000. ``FI_SEED``, ``FI_JOBS`` and
-``FI_CI_FLIPS`` can be set on the command line. The log and the summary
-are in ``build/fi``, and the last line of the summary has the form
-``fi: N passed, M failed``.
+The ``fi-ci`` target runs the first 2,000 flips of each stimulus, and
+``fi-full`` runs 10,000 of each. ``FI_SEED``, ``FI_JOBS`` and
+``FI_CI_FLIPS`` can be set on the command line. The logs (one per
+stimulus) and the summary are in ``build/fi``, and the last line of the
+summary has the form ``fi: N passed, M failed``.

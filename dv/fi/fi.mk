@@ -30,19 +30,27 @@ fi-build:
 		$(FI_SOURCES) -Mdir $(FI_BUILD)/obj -o sl_fi > $(FI_BUILD)/build.log 2>&1 \
 		|| { tail -40 $(FI_BUILD)/build.log; exit 1; }
 
-# One process makes the unflipped run and forks FI_JOBS workers that share
-# its checkpoints. A crash, a time-out or a missing worker result fails the run.
+# One process per stimulus makes the unflipped run and forks FI_JOBS workers
+# that share its checkpoints. The flips are split evenly between the idle
+# and the commit stimulus. A crash, a time-out or a missing worker result
+# fails the run.
+define fi_stimulus
+	@rm -f $(FI_BUILD)/$(1)_$(2).log
+	timeout $(4) $(FI_BUILD)/obj/sl_fi --stimulus $(2) --flops $(FI_BUILD)/flops.txt --seed $(FI_SEED) \
+		--flips $(3) --jobs $(FI_JOBS) $(FI_ARGS) +verilator+rand+reset+2 +verilator+seed+$(FI_SEED) \
+		> $(FI_BUILD)/$(1)_$(2).log 2>&1; echo "exit $$?" >> $(FI_BUILD)/$(1)_$(2).log
+endef
+
 define fi_run
-	@rm -f $(FI_BUILD)/$(1).log
-	timeout $(3) $(FI_BUILD)/obj/sl_fi --flops $(FI_BUILD)/flops.txt --seed $(FI_SEED) --flips $(2) \
-		--jobs $(FI_JOBS) $(FI_ARGS) +verilator+rand+reset+2 +verilator+seed+$(FI_SEED) \
-		> $(FI_BUILD)/$(1).log 2>&1; echo "exit $$?" >> $(FI_BUILD)/$(1).log
-	@python3 dv/fi/summary.py $(FI_JOBS) $(2) $(FI_BUILD)/$(1).log > $(FI_BUILD)/$(1).txt; \
+	$(call fi_stimulus,$(1),idle,$(shell expr $(2) / 2),$(3))
+	$(call fi_stimulus,$(1),commit,$(shell expr $(2) - $(2) / 2),$(3))
+	@python3 dv/fi/summary.py $(FI_JOBS) idle:$(shell expr $(2) / 2):$(FI_BUILD)/$(1)_idle.log \
+		commit:$(shell expr $(2) - $(2) / 2):$(FI_BUILD)/$(1)_commit.log > $(FI_BUILD)/$(1).txt; \
 		status=$$?; cat $(FI_BUILD)/$(1).txt; exit $$status
 endef
 
 fi-ci: fi-build
-	$(call fi_run,ci,$(FI_CI_FLIPS),1200)
+	$(call fi_run,ci,$(FI_CI_FLIPS),600)
 
 fi-full: fi-build
-	$(call fi_run,full,$(FI_FULL_FLIPS),7200)
+	$(call fi_run,full,$(FI_FULL_FLIPS),3600)

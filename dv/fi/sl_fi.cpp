@@ -18,6 +18,7 @@
 #include "Vsl_top.h"
 #include "sl_harness.h"
 #include "sl_model.h"
+#include "sl_setup.h"
 #include "verilated.h"
 #include "verilated_save.h"
 #include "verilated_syms.h"
@@ -25,21 +26,6 @@
 using namespace sl;
 
 namespace {
-
-// RANDOM NUMBERS
-uint64_t mix(uint64_t value) {
-  value += 0x9E3779B97F4A7C15ull;
-  value = (value ^ (value >> 30)) * 0xBF58476D1CE4E5B9ull;
-  value = (value ^ (value >> 27)) * 0x94D049BB133111EBull;
-  return value ^ (value >> 31);
-}
-
-struct Random {
-  uint64_t state;
-  explicit Random(uint64_t seed) : state(seed) {}
-  uint64_t next() { return state = mix(state); }
-  int range(int lo, int hi) { return lo + static_cast<int>(next() % uint64_t(hi - lo + 1)); }
-};
 
 // OPTIONS
 struct Options {
@@ -55,35 +41,30 @@ struct Options {
   int extend = 128;      // further crossings allowed for the state to recover
   int jobs = 1;
   bool list = false;
+  std::string stimulus = "idle";  // or "commit"
 };
 
 // STIMULUS
-uint8_t shower_code(uint64_t seed, int s, int channel) {
-  uint64_t h = mix(seed ^ (uint64_t(s) * 0x100000001B3ull));
-  if (h % 1000 < 20) return 0;
-  int tile = channel / 16;
-  int y = (channel % 16) / 4;
-  int x = channel % 4;
-  uint64_t th = mix(h + tile * 7919);
-  int noise = static_cast<int>(mix(th + channel) % 16);
-  uint8_t floor_code = static_cast<uint8_t>(noise < 10 ? 0 : noise - 9);
-  if (th % 10 < 3) return floor_code;
-  int cy = static_cast<int>((th >> 8) % 4);
-  int cx = static_cast<int>((th >> 12) % 4);
-  int peak = 4 + static_cast<int>((th >> 16) % 11);
-  int distance = std::abs(y - cy) + std::abs(x - cx);
-  int exponent = peak - 2 * distance;
-  if (exponent <= 0) return floor_code;
-  if ((th >> 24) % 1000 < 5 && distance == 0) return 0xFF;
-  return static_cast<uint8_t>((std::min(exponent, 15) << 4) | (mix(th ^ channel) % 16));
-}
-
-std::vector<uint8_t> le16(int value) { return {static_cast<uint8_t>(value), static_cast<uint8_t>(value >> 8)}; }
-
 struct Plan {
   Segment segment;
   int start = 0;  // first crossing of the campaign span
+  int span = 0;
+  CommitRecord commit;  // the commit inside the span
+  int copy_bank = -1;   // bank rewritten by the copy after the switch
+  std::vector<std::pair<int64_t, int64_t>> transfers;  // I2C ops in the span, start to landing, in cycles
 };
+
+int tail_crossings(const Options& options) {
+  return std::max(options.window, options.sram_window) + options.extend + 2 * options.interval;
+}
+
+// On-time ORBIT_START codes in the last crossing of every orbit
+void orbit_starts(Segment& seg, int from, int orbit_len) {
+  Model preview = seg.preview();
+  for (int x = from; x < seg.stim.crossings; x++) {
+    if (preview.timebase(x).bx == orbit_len - 1) seg.set_fcmd(x, kFcmdOrbitStart);
+  }
+}
 
 // Traffic as in use case 1 on a short orbit, with on-time ORBIT_START codes
 // so that the fast-command path is busy during the span. Biases stay at
@@ -103,7 +84,7 @@ bool build_plan(const Options& options, Plan* plan) {
   }
   seg.stim.data = [seed](int s, int link) {
     uint32_t word = 0;
-    for (int b = 0; b < 4; b++) word |= uint32_t(shower_code(seed, s, 4 * link + b)) << (8 * b);
+    for (int b = 0; b < 4; b++) word |= uint32_t(shower_code(seed, s, 4 * link + b, 5, 20)) << (8 * b);
     return word;
   };
 
@@ -145,11 +126,79 @@ bool build_plan(const Options& options, Plan* plan) {
   int clear = seg.write(steady, 0x0002, {0x06});
   plan->start = seg.op_done(clear) + 16;
 
-  int tail = std::max(options.window, options.sram_window) + options.extend + 2 * options.interval;
-  seg.stim.crossings = plan->start + options.span + tail;
+  plan->span = options.span;
+  seg.stim.crossings = plan->start + plan->span + tail_crossings(options);
+  orbit_starts(seg, std::max(steady, landed + 41), orbit_len);
+  return true;
+}
+
+// A second set is committed inside the span. The shadow registers and the
+// shadow bank are loaded before it, and the COMMIT write opens the span.
+// A read of a shadow register runs through the reload window, and a
+// shadow write follows once the commit has ended.
+bool build_commit_plan(const Options& options, Plan* plan) {
+  Segment& seg = plan->segment;
+  const uint64_t seed = options.seed;
+  Setup setup;
+  setup.latency = 12;
+  setup.align = 5;
+  setup.orbit_len = 256;  // the landing of a write is uncertain by about 64 crossings
+  setup.weights = random_weights(seed * 7 + 5);
+  setup.config.norm_scale = 7;
+  setup.config.conv_shift = 5;
+  setup.config.dense_shift = 7;
+  seg.stim.links = mixed_links(seed * 7 + 6, setup.align - 1);
+  seg.stim.data = showers(seed * 7 + 7, 5, 20);
+  int steady = standard_setup(seg, setup);
+  if (steady < 0) return false;
+  int landed = landing_hi(seg, static_cast<int>(seg.i2c.ops().size()) - 1);
+  clear_all(seg, steady);
+  int at = seg.op_done(static_cast<int>(seg.i2c.ops().size()) - 1);
+
+  // New set
+  Model preview = seg.preview();
+  int shadow = preview.timebase(at).active_bank ? 0 : 1;
+  backdoor_weights(seg, at, shadow, random_weights(seed * 7 + 8, 20, 25));
+  Setup next = setup;
+  next.latency = 13;
+  next.align = 6;
+  next.config.norm_scale = 8;
+  next.config.conv_shift = 4;
+  next.config.dense_shift = 6;
+  write_config(seg, at, next);
+  seg.write(0, 0x0018, le16(700));
+
+  // Span: commit, read through the window, shadow write. The commit is
+  // moved until the model knows which window it takes.
+  const int base = crossing_of(seg.i2c.free_at()) + 1;
+  Segment trial;
+  int commit = -1;
+  for (int delay = 0; delay < setup.orbit_len && commit < 0; delay += 3) {
+    trial = seg;
+    commit = trial.write(base + delay, 0x0002, {0x01});
+    trial.read(0, 0x0010, 1);
+    preview = trial.preview();
+    if (!preview.problems().empty() || preview.commits().size() != 2) commit = -1;
+  }
+  if (commit < 0) return false;
+  seg = trial;
+  int read = commit + 1;
+  plan->start = crossing_of(seg.i2c.ops()[commit].start);
+  int write = seg.write(std::max(0, preview.commits()[1].pending_end_hi + 2), 0x0018, {0x55});
+  plan->span = seg.op_done(write) + 2 - plan->start;
+  seg.stim.crossings = plan->start + plan->span + tail_crossings(options);
+  orbit_starts(seg, std::max(steady, landed + 41), setup.orbit_len);
+
   preview = seg.preview();
-  for (int x = steady; x < seg.stim.crossings; x++) {
-    if (x > landed + 40 && preview.timebase(x).bx == orbit_len - 1) seg.set_fcmd(x, kFcmdOrbitStart);
+  if (!preview.problems().empty() || preview.commits().size() != 2) return false;
+  plan->commit = preview.commits()[1];
+  plan->copy_bank = preview.timebase(plan->commit.window - 1).active_bank ? 1 : 0;
+  if (plan->commit.window < plan->start || plan->commit.first < 0 ||
+      plan->commit.pending_end_hi >= plan->start + plan->span)
+    return false;
+  for (int op : {commit, read, write}) {
+    const I2cOp& o = seg.i2c.ops()[op];
+    plan->transfers.push_back({o.start, o.end + kLandMargin});
   }
   return true;
 }
@@ -181,6 +230,8 @@ struct Flop {
   bool free_state = false;  // allowed to differ from the unflipped run once the flip is handled
   uint64_t first_bit = 0;
   size_t offset = 0;
+  int triplet = -1;
+  int copy = -1;
 };
 
 const std::map<std::string, int> kUnitCounter = {{"u_timing", 0}, {"u_align", 1}, {"u_norm", 2}, {"u_mac", 3},
@@ -226,7 +277,9 @@ void classify(Flop& flop) {
     flop.kind = Kind::kEcc;
     flop.group = "weight SRAM";
     flop.counter = kCntSramSingle;
-    flop.counter_max = 2;  // a loader or repair read may meet the word before the scrubber
+    // Every read that meets the word before the scrubber writes it back
+    // counts: the check, the loader, the copy and a repair can each read it.
+    flop.counter_max = 4;
   } else if (leaf == "ring_q" && has("u_mac.g_ring[")) {
     flop.kind = Kind::kRing;
     flop.group = "weight rings";
@@ -368,6 +421,87 @@ struct CounterView {
   }
 };
 
+// TRIPLICATED REGISTERS
+struct Triplet {
+  std::string name;
+  const Flop* copies[3] = {nullptr, nullptr, nullptr};
+  int counter = -1;  // counter of its unit
+  size_t bytes = 0;
+  bool config = false;  // register-file register, checked after I2C writes
+};
+
+bool find_triplets(FlopTable& table, std::vector<Triplet>* triplets, std::string* error) {
+  std::map<std::string, int> index;
+  for (Flop& flop : table.flops) {
+    if (flop.kind != Kind::kTmr || flop.group != "sl_tmr_reg copies") continue;
+    size_t at = flop.name.rfind(".g_copy[");
+    std::string name = flop.name.substr(0, at);
+    auto it = index.find(name);
+    if (it == index.end()) {
+      it = index.emplace(name, static_cast<int>(triplets->size())).first;
+      triplets->emplace_back();
+      triplets->back().name = name;
+      triplets->back().counter = flop.counter;
+      triplets->back().bytes = size_t(flop.ent_size) * flop.elements;
+      triplets->back().config = name.find("sl_top.u_slow.u_regfile.") == 0;
+    }
+    flop.triplet = it->second;
+    flop.copy = flop.name[at + 8] - '0';
+    if (flop.copy < 0 || flop.copy > 2) {
+      *error = "unexpected copy scope in " + flop.name;
+      return false;
+    }
+    (*triplets)[it->second].copies[flop.copy] = &flop;
+  }
+  for (const Triplet& triplet : *triplets) {
+    if (!triplet.copies[0] || !triplet.copies[1] || !triplet.copies[2] || triplet.counter < 0) {
+      *error = "triplicated register " + triplet.name + " is incomplete or outside a unit";
+      return false;
+    }
+  }
+  return true;
+}
+
+// Copies that disagree alone with the other two, one bit per copy
+void lone_copies(const std::vector<Triplet>& triplets, std::vector<uint8_t>* lone) {
+  for (size_t i = 0; i < triplets.size(); i++) {
+    const Triplet& triplet = triplets[i];
+    const uint8_t* a = triplet.copies[0]->data;
+    const uint8_t* b = triplet.copies[1]->data;
+    const uint8_t* c = triplet.copies[2]->data;
+    if (std::memcmp(a, b, triplet.bytes) == 0 && std::memcmp(b, c, triplet.bytes) == 0) continue;
+    for (size_t j = 0; j < triplet.bytes; j++) {
+      if ((a[j] ^ b[j]) & (a[j] ^ c[j])) (*lone)[i] |= 1;
+      if ((b[j] ^ a[j]) & (b[j] ^ c[j])) (*lone)[i] |= 2;
+      if ((c[j] ^ a[j]) & (c[j] ^ b[j])) (*lone)[i] |= 4;
+    }
+  }
+}
+
+// First register-file bit that differs after the vote, or an empty string
+std::string config_difference(const std::vector<Triplet>& triplets, const std::vector<Flop>& flops,
+                              const std::vector<uint8_t>& seen, const std::vector<uint8_t>& golden) {
+  auto voted = [](const std::vector<uint8_t>& snap, const Triplet& triplet, size_t j) {
+    uint8_t a = snap[triplet.copies[0]->offset + j];
+    uint8_t b = snap[triplet.copies[1]->offset + j];
+    uint8_t c = snap[triplet.copies[2]->offset + j];
+    return static_cast<uint8_t>((a & b) | (a & c) | (b & c));
+  };
+  for (const Triplet& triplet : triplets) {
+    if (!triplet.config) continue;
+    for (size_t j = 0; j < triplet.bytes; j++) {
+      uint8_t diff = voted(seen, triplet, j) ^ voted(golden, triplet, j);
+      if (diff) return triplet.name + " byte " + std::to_string(j);
+    }
+  }
+  for (const Flop& flop : flops) {
+    if (flop.kind == Kind::kExcluded || flop.triplet >= 0 || flop.name.find("sl_top.u_slow.u_regfile.") != 0) continue;
+    int64_t d = first_difference(flop, seen, golden);
+    if (d >= 0) return bit_name(flop, d);
+  }
+  return "";
+}
+
 // GOLDEN RUN
 struct Inputs {
   std::array<uint32_t, kLinks> link_data;
@@ -484,6 +618,8 @@ struct Outcome {
   std::string latent;
   int crossings = 0;  // watched after the flip
   std::array<int64_t, kCounters> delta{};
+  std::vector<uint8_t> lone;  // per triplet, copies seen disagreeing alone
+  std::string config;         // register-file difference at the end of the watch
 };
 
 std::string frame_difference(const Frame& golden, const Frame& seen) {
@@ -503,22 +639,117 @@ std::string frame_difference(const Frame& golden, const Frame& seen) {
   return text;
 }
 
+// TARGETS
+// Registers and times that the commit stimulus is meant to reach, in
+// segment cycles
+struct Area {
+  std::string label;
+  std::vector<std::string> scopes;
+  std::vector<std::pair<int64_t, int64_t>> times;
+  std::vector<size_t> flops;  // injectable flops in the scopes
+  uint64_t bits = 0;
+  bool holds(const std::string& name, int64_t cycle) const {
+    bool inside = false;
+    for (const auto& [from, to] : times) inside = inside || (cycle >= from && cycle < to);
+    if (!inside) return false;
+    for (const std::string& scope : scopes) {
+      if (name.compare(0, scope.size(), scope) == 0) return true;
+    }
+    return false;
+  }
+};
+
+std::vector<Area> target_areas(const Plan& plan) {
+  std::vector<Area> areas;
+  if (plan.commit.first < 0) return areas;
+  const CommitRecord& rec = plan.commit;
+  auto cycles = [](int first, int last) { return std::make_pair(int64_t(first) * kSlotCycles, int64_t(last + 1) * kSlotCycles); };
+  areas.push_back({"commit state, commit pending",
+                   {"sl_top.u_timing.u_commit.", "sl_top.u_slow.u_regfile.u_commit.", "sl_top.u_slow.u_regfile.u_ctrl."},
+                   {cycles(rec.landed_lo, rec.pending_end_hi)}});
+  areas.push_back({"loader and weight bus, loading",
+                   {"sl_top.u_store.u_loader.", "sl_top.u_store.u_bus.", "sl_top.u_store.u_port.", "sl_top.u_store.u_win."},
+                   {cycles(rec.window, rec.load_done)}});
+  areas.push_back({"weight rings, loading", {"sl_top.u_mac.g_ring["}, {cycles(rec.window, rec.load_done)}});
+  areas.push_back({"active configuration, switch",
+                   {"sl_top.u_timing.u_commit.u_tcfg.", "sl_top.u_frame.u_active.", "sl_top.u_frame.u_switch.",
+                    "sl_top.u_mac.u_cfg.", "sl_top.u_mac.u_switch.", "sl_top.u_norm.u_scale.", "sl_top.u_store.u_active."},
+                   {cycles(rec.boundary - 2, rec.first + 1)}});
+  areas.push_back({"I2C target, transfers", {"sl_top.u_slow.u_target."}, plan.transfers});
+  areas.push_back({"I2C filters and register file, transfers",
+                   {"sl_top.u_slow.u_scl_filter.", "sl_top.u_slow.u_sda_filter.", "sl_top.u_slow.u_sync.",
+                    "sl_top.u_slow.u_regfile."},
+                   plan.transfers});
+  return areas;
+}
+
 struct Campaign {
   Options options;
   FlopTable table;
   Golden golden;
   CounterView counters;
+  std::vector<Triplet> triplets;
   Vsl_top* top = nullptr;
   VerilatedContext* context = nullptr;
   int start = 0;
   int64_t span_cycles = 0;
+  int64_t origin = 0;  // segment cycle of campaign cycle 0
+  std::vector<Area> areas;
+  std::vector<std::pair<int64_t, int64_t>> transfers;  // campaign cycles
+  int64_t commit_start = -1;  // campaign cycles from the commit landing to the end of pending
+  int64_t commit_end = -1;
+  int64_t load_first = -1;  // campaign cycles of the reload, window to loader done
+  int64_t load_end = -1;
+  int copy_bank = -1;
+
+  // An SRAM flip from one sweep before the commit to its end
+  bool delays_scrub(int64_t cycle) const {
+    return cycle >= commit_start - int64_t(options.sram_window) * kSlotCycles && cycle < commit_end;
+  }
+
+  // SRAM bank of a flip, or -1
+  int bank_of(const Flop& flop, int64_t bit) const {
+    if (flop.group != "weight SRAM") return -1;
+    if (flop.name.find("u_check.") != std::string::npos) return static_cast<int>(bit / flop.bits) / 256;
+    size_t at = flop.name.find("g_bank[");
+    return at == std::string::npos ? -1 : flop.name[at + 7] - '0';
+  }
 
   int64_t checkpoint_cycle(size_t k) const { return int64_t(k) * options.interval * kSlotCycles; }
 
+  // The commit stimulus draws from another stream, and half of its flips
+  // go to one of its target areas, which hold few bits for a short time.
   Injection draw(int index) const {
-    Random random(mix(options.seed * 1000003ull + uint64_t(index)));
+    uint64_t stream = options.stimulus == "idle" ? 0 : 0xC0117ull << 32;
+    Random random(mix(options.seed * 1000003ull + uint64_t(index) + stream));
     Injection injection;
     injection.index = index;
+    if (!areas.empty() && random.next() % 2) {
+      const Area& area = areas[random.next() % areas.size()];
+      uint64_t bit = random.next() % area.bits;
+      for (size_t f : area.flops) {
+        const Flop& flop = table.flops[f];
+        uint64_t bits = uint64_t(flop.bits) * flop.elements;
+        if (bit < bits) {
+          injection.flop = f;
+          injection.bit = int64_t(bit);
+          break;
+        }
+        bit -= bits;
+      }
+      int64_t length = 0;
+      for (const auto& [from, to] : area.times) length += std::max<int64_t>(to - from, 0);
+      int64_t offset = int64_t(random.next() % uint64_t(length));
+      for (const auto& [from, to] : area.times) {
+        if (to <= from) continue;
+        if (offset < to - from) {
+          injection.cycle = from + offset - origin;
+          break;
+        }
+        offset -= to - from;
+      }
+      return injection;
+    }
     uint64_t bit = random.next() % table.total_bits;
     auto it = std::upper_bound(table.injectable.begin(), table.injectable.end(), bit,
                                [&](uint64_t b, size_t f) { return b < table.flops[f].first_bit; });
@@ -538,12 +769,27 @@ struct Campaign {
   Outcome run(const Injection& injection) {
     Outcome outcome;
     outcome.crossings = 0;
+    outcome.lone.assign(triplets.size(), 0);
     const Flop& flop = table.flops[injection.flop];
     size_t k = static_cast<size_t>(injection.cycle / checkpoint_cycle(1));
     int watch = flop.group == "weight SRAM" ? options.sram_window : options.window;
+    int64_t watch_end = injection.cycle + int64_t(watch) * kSlotCycles;
+    // The commit check and the loader take port cycles from the scrubber, so
+    // an SRAM flip that the commit can delay is watched past its end.
+    if (flop.group == "weight SRAM" && delays_scrub(injection.cycle))
+      watch_end = std::max(watch_end, commit_end + int64_t(options.sram_window) * kSlotCycles);
     size_t end = k + 1;
-    while (checkpoint_cycle(end) < injection.cycle + int64_t(watch) * kSlotCycles) end++;
+    while (checkpoint_cycle(end) < watch_end) end++;
+    end = std::min(end, golden.states.size() - 1);
     size_t last = std::min(golden.states.size() - 1, end + options.extend / options.interval);
+
+    // A flip during an I2C transfer that has not healed by the end of the
+    // watch is followed until the transfer has landed, for the register check.
+    for (const auto& [from, to] : transfers) {
+      if (injection.cycle < from || injection.cycle > to) continue;
+      size_t landed = static_cast<size_t>(to / checkpoint_cycle(1)) + 1;
+      last = std::min(golden.states.size() - 1, std::max(last, landed));
+    }
 
     MemoryRestore restore(golden.states[k]);
     restore >> *top;
@@ -573,10 +819,12 @@ struct Campaign {
           if (differs.empty()) break;
           if (at >= last) {
             outcome.latent = differs;
+            outcome.config = config_difference(triplets, table.flops, snap, golden.snaps[at]);
             break;
           }
         }
       }
+      if (cycle > injection.cycle && cycle <= checkpoint_cycle(end)) lone_copies(triplets, &outcome.lone);
       const int x = static_cast<int>(cycle / kSlotCycles);
       const int c = static_cast<int>(cycle % kSlotCycles);
       const uint8_t expected_out = golden.outputs[cycle];
@@ -612,6 +860,7 @@ int main(int argc, char** argv) {
     else if (arg == "--span") options.span = std::atoi(value().c_str());
     else if (arg == "--window") options.window = std::atoi(value().c_str());
     else if (arg == "--list") options.list = true;
+    else if (arg == "--stimulus") options.stimulus = value();
     else if (arg == "--jobs") options.jobs = std::max(1, std::atoi(value().c_str()));
     else if (arg == "--shard") {
       std::string s = value();
@@ -625,9 +874,14 @@ int main(int argc, char** argv) {
     }
   }
 
+  if (options.stimulus != "idle" && options.stimulus != "commit") {
+    std::printf("unknown stimulus %s\n", options.stimulus.c_str());
+    return 2;
+  }
   Plan plan;
-  if (!build_plan(options, &plan)) {
-    std::printf("FAIL the stimulus plan could not be built\n");
+  bool planned = options.stimulus == "idle" ? build_plan(options, &plan) : build_commit_plan(options, &plan);
+  if (!planned) {
+    std::printf("FAIL the %s stimulus plan could not be built\n", options.stimulus.c_str());
     return 1;
   }
 
@@ -637,7 +891,17 @@ int main(int argc, char** argv) {
   Campaign campaign;
   campaign.options = options;
   campaign.start = plan.start;
-  campaign.span_cycles = int64_t(options.span) * kSlotCycles;
+  campaign.span_cycles = int64_t(plan.span) * kSlotCycles;
+  const int64_t origin = int64_t(plan.start) * kSlotCycles;
+  campaign.origin = origin;
+  for (const auto& [from, to] : plan.transfers) campaign.transfers.push_back({from - origin, to - origin});
+  if (plan.commit.first >= 0) {
+    campaign.commit_start = int64_t(plan.commit.landed_lo) * kSlotCycles - origin;
+    campaign.commit_end = int64_t(plan.commit.pending_end_hi + 1) * kSlotCycles - origin;
+    campaign.load_first = int64_t(plan.commit.window) * kSlotCycles - origin;
+    campaign.load_end = int64_t(plan.commit.load_done + 1) * kSlotCycles - origin;
+  }
+  campaign.copy_bank = plan.copy_bank;
   const int first = plan.start;
   const int last = plan.segment.stim.crossings - 1;
   std::string error;
@@ -656,6 +920,7 @@ int main(int argc, char** argv) {
         }
       }
       if (!campaign.counters.ok()) error = "upset counter copies not found";
+      if (error.empty()) find_triplets(campaign.table, &campaign.triplets, &error);
     }
     if (x < first || x >= last || !error.empty()) return;
     Golden& g = campaign.golden;
@@ -686,11 +951,43 @@ int main(int argc, char** argv) {
     std::printf("FAIL the unflipped run does not match the reference model\n");
     return 1;
   }
-  std::printf("golden run: %d crossings in %.1f s, span crossings %d to %d, %zu checkpoints\n", last, golden_seconds,
-              first, first + options.span - 1, campaign.golden.states.size());
+  std::printf("golden run: %s stimulus, %d crossings in %.1f s, span crossings %d to %d, %zu checkpoints\n",
+              options.stimulus.c_str(), last, golden_seconds, first, first + plan.span - 1,
+              campaign.golden.states.size());
+  if (plan.commit.first >= 0) {
+    const CommitRecord& rec = plan.commit;
+    std::printf("commit: landed %d to %d, window %d, boundary %d, loaded %d, first frame %d, pending until %d to %d\n",
+                rec.landed_lo, rec.landed_hi, rec.window, rec.boundary, rec.load_done, rec.first, rec.pending_end_lo,
+                rec.pending_end_hi);
+  }
+  for (size_t o = 0; o < plan.transfers.size(); o++)
+    std::printf("transfer %zu: crossings %d to %d\n", o, crossing_of(plan.transfers[o].first),
+                crossing_of(plan.transfers[o].second));
 
   // FLOP CLASSES
   const FlopTable& table = campaign.table;
+  campaign.areas = target_areas(plan);
+  for (Area& area : campaign.areas) {
+    for (size_t f : table.injectable) {
+      for (const std::string& scope : area.scopes) {
+        if (table.flops[f].name.compare(0, scope.size(), scope) != 0) continue;
+        area.flops.push_back(f);
+        area.bits += uint64_t(table.flops[f].bits) * table.flops[f].elements;
+        break;
+      }
+    }
+    for (auto& [from, to] : area.times) {
+      from = std::max(from, campaign.origin);
+      to = std::min(to, campaign.origin + campaign.span_cycles);
+    }
+    int64_t length = 0;
+    for (const auto& [from, to] : area.times) length += std::max<int64_t>(to - from, 0);
+    if (area.bits == 0 || length == 0) {
+      std::printf("FAIL the target area %s is empty\n", area.label.c_str());
+      return 1;
+    }
+    std::printf("AREA_BITS %s|%" PRIu64 "\n", area.label.c_str(), area.bits);
+  }
   if (options.list || options.shard == 0) {
     std::map<std::string, std::pair<uint64_t, int>> groups;
     std::map<std::string, uint64_t> kinds;
@@ -746,8 +1043,16 @@ int main(int argc, char** argv) {
     uint64_t spoiled = 0;
     uint64_t latent = 0;
     uint64_t counted = 0;
+    uint64_t shared = 0;  // triplicated flips counted twice or on two units
   };
   std::map<std::string, Tally> tally;
+  struct AreaTally {
+    uint64_t flips = 0;
+    uint64_t misses = 0;
+    uint64_t spoiled = 0;
+  };
+  std::map<std::string, AreaTally> area_tally;
+  const std::vector<Area>& areas = campaign.areas;
   std::map<std::string, uint64_t> causes;
   started = std::chrono::steady_clock::now();
   const int stride = options.shards * options.jobs;
@@ -779,18 +1084,52 @@ int main(int argc, char** argv) {
         }
       }
     }
+    // A triplicated copy is counted on its own unit, and once more on every
+    // unit, its own included, whose registers took the bad copy. A register
+    // took it when that copy alone disagreed with the other two after the flip.
+    std::array<int64_t, kCounters> low{};
+    std::array<int64_t, kCounters> high{};
+    std::string takers;
+    if (flop.triplet >= 0) {
+      low[flop.counter] = 1;
+      high[flop.counter] = 1;
+      for (size_t r = 0; r < campaign.triplets.size(); r++) {
+        if (static_cast<int>(r) == flop.triplet || !(outcome.lone[r] & (1 << flop.copy))) continue;
+        const Triplet& taker = campaign.triplets[r];
+        high[taker.counter] = taker.counter == flop.counter ? 2 : 1;
+        takers += " " + taker.name.substr(7);
+      }
+    } else if (flop.counter >= 0) {
+      low[flop.counter] = flop.counter_min;
+      high[flop.counter] = flop.counter_max;
+    }
+    // A word of the bank that the copy rewrites may be rewritten before it is read
+    int bank = campaign.bank_of(flop, injection.bit);
+    if (bank >= 0 && bank == campaign.copy_bank && campaign.delays_scrub(injection.cycle)) low[flop.counter] = 0;
+
+    // A ring word hit while the loader runs may be rewritten before a frame reads it
+    bool loading = injection.cycle >= campaign.load_first && injection.cycle < campaign.load_end;
+    if (flop.kind == Kind::kRing && loading) low[flop.counter] = 0;
     std::string counter_text;
-    bool counter_ok = true;
+    bool counted = true;
+    bool explained = true;
     for (int i = 0; i < kCounters; i++) {
       int64_t d = outcome.delta[i];
       if (d) counter_text += " " + std::to_string(i) + ":" + (d > 0 ? "+" : "") + std::to_string(d);
       if (flop.kind == Kind::kDatapath) continue;
-      bool reset_tree = flop.group == "reset synchronizers" && i <= 6 && d >= 0;
-      if (i == flop.counter) counter_ok = counter_ok && d >= flop.counter_min && d <= flop.counter_max;
-      else if (!reset_tree) counter_ok = counter_ok && d == 0;
+      if (flop.group == "reset synchronizers" && i <= 6 && d >= 0) continue;
+      if (d < low[i]) counted = false;
+      if (d > high[i] || d < 0) explained = false;
     }
-    if (!counter_ok) found.push_back("upset counter");
+    if (!counted) found.push_back("upset counter (not counted)");
+    if (!explained) found.push_back("upset counter (count not explained)");
+    if (!outcome.config.empty()) found.push_back("register differs after an I2C transfer");
     if (flop.counter >= 0 && outcome.delta[flop.counter] > 0) tally[flop.group].counted++;
+    if (flop.triplet >= 0) {
+      int64_t total = 0;
+      for (int i = 0; i <= 6; i++) total += std::max<int64_t>(outcome.delta[i], 0);
+      if (total > 1) tally[flop.group].shared++;
+    }
 
     // REPORT
     char where[160];
@@ -806,13 +1145,21 @@ int main(int argc, char** argv) {
     t.flips++;
     t.spoiled += outcome.spoiled.size();
     for (const std::string& cause : found) causes[cause]++;
+    for (const Area& area : areas) {
+      if (!area.holds(flop.name, absolute)) continue;
+      AreaTally& a = area_tally[area.label];
+      a.flips++;
+      a.misses += !found.empty();
+      a.spoiled += outcome.spoiled.size();
+    }
     if (!found.empty()) {
       t.misses++;
       std::string list;
       for (const std::string& cause : found) list += (list.empty() ? "" : ", ") + cause;
-      std::printf("MISS [%s] %s (%s) at %s; frames%s counters%s\n", list.c_str(),
+      std::printf("MISS [%s] %s (%s) at %s; frames%s counters%s%s%s%s%s\n", list.c_str(),
                   bit_name(flop, injection.bit).c_str(), flop.group.c_str(), where, frames.empty() ? " none" : frames.c_str(),
-                  counter_text.empty() ? " unchanged" : counter_text.c_str());
+                  counter_text.empty() ? " unchanged" : counter_text.c_str(), takers.empty() ? "" : "; copy taken by",
+                  takers.c_str(), outcome.config.empty() ? "" : "; register differs ", outcome.config.c_str());
       std::fflush(stdout);
     }
     if (!outcome.latent.empty()) {
@@ -822,8 +1169,8 @@ int main(int argc, char** argv) {
       std::fflush(stdout);
     }
     if (std::getenv("SL_FI_VERBOSE"))
-      std::printf("FLIP %d %s at %s; frames%s counters%s\n", index, bit_name(flop, injection.bit).c_str(), where,
-                  frames.c_str(), counter_text.c_str());
+      std::printf("FLIP %d %s at %s; frames%s counters%s; taken by%s\n", index, bit_name(flop, injection.bit).c_str(),
+                  where, frames.c_str(), counter_text.c_str(), takers.c_str());
   }
 
   double seconds = std::chrono::duration<double>(std::chrono::steady_clock::now() - started).count();
@@ -832,10 +1179,14 @@ int main(int argc, char** argv) {
   for (const auto& [group, t] : tally) {
     flips += t.flips;
     misses += t.misses;
-    std::printf("STAT %s|%" PRIu64 "|%" PRIu64 "|%" PRIu64 "|%" PRIu64 "|%" PRIu64 "\n", group.c_str(), t.flips, t.misses,
-                t.spoiled, t.latent, t.counted);
+    std::printf("STAT %s|%" PRIu64 "|%" PRIu64 "|%" PRIu64 "|%" PRIu64 "|%" PRIu64 "|%" PRIu64 "\n", group.c_str(), t.flips,
+                t.misses, t.spoiled, t.latent, t.counted, t.shared);
   }
   for (const auto& [cause, count] : causes) std::printf("CAUSE %s|%" PRIu64 "\n", cause.c_str(), count);
+  for (const Area& area : areas) {
+    const AreaTally& a = area_tally[area.label];
+    std::printf("AREA %s|%" PRIu64 "|%" PRIu64 "|%" PRIu64 "\n", area.label.c_str(), a.flips, a.misses, a.spoiled);
+  }
   std::printf("RESULT worker %d flips %" PRIu64 " misses %" PRIu64 " seconds %.1f\n", options.shard * options.jobs + worker,
               flips, misses, seconds);
   std::fflush(stdout);

@@ -3,58 +3,96 @@ import re
 import sys
 
 
-def main():
-    jobs = int(sys.argv[1])
-    wanted = int(sys.argv[2])
-    lines = open(sys.argv[3], errors="replace").read().splitlines()
-
-    classes = [line[6:] for line in lines if line.startswith("CLASS ")]
-    excluded = [line for line in lines if line.startswith("EXCLUDED ")]
-    misses = [line for line in lines if line.startswith("MISS ")]
-    latent = [line for line in lines if line.startswith("LATENT ")]
+def read_log(stimulus, wanted, path, jobs):
+    try:
+        lines = open(path, errors="replace").read().splitlines()
+    except OSError:
+        lines = []
     results = [re.match(r"RESULT worker (\d+) flips (\d+) misses (\d+) seconds ([\d.]+)", line) for line in lines]
     results = [r for r in results if r]
     golden = next((line for line in lines if line.startswith("golden run:")), None)
     exit_line = next((line for line in lines if line.startswith("exit ")), "exit ?")
-
-    stats = {}
-    for line in lines:
-        if line.startswith("STAT "):
-            group, *numbers = line[5:].split("|")
-            total = stats.setdefault(group, [0] * 5)
-            for i, value in enumerate(numbers):
-                total[i] += int(value)
+    flips = sum(int(r.group(2)) for r in results)
 
     problems = []
     if golden is None:
-        problems.append("the unflipped run did not finish")
+        problems.append(f"{stimulus}: the unflipped run did not finish")
     if exit_line != "exit 0":
-        problems.append(f"the campaign process ended with {exit_line}")
+        problems.append(f"{stimulus}: the campaign process ended with {exit_line}")
     if len(results) != jobs:
-        problems.append(f"{len(results)} of {jobs} workers reported")
-    flips = sum(int(r.group(2)) for r in results)
+        problems.append(f"{stimulus}: {len(results)} of {jobs} workers reported")
     if flips != wanted:
-        problems.append(f"{flips} of {wanted} flips ran")
-    problems += [line for line in lines if line.startswith("FAIL")]
+        problems.append(f"{stimulus}: {flips} of {wanted} flips ran")
+    problems += [f"{stimulus}: {line}" for line in lines if line.startswith("FAIL")]
+    seconds = max((float(r.group(4)) for r in results), default=0.0)
+    return lines, golden, flips, seconds, problems
+
+
+def add(table, key, numbers):
+    total = table.setdefault(key, [0] * len(numbers))
+    for i, value in enumerate(numbers):
+        total[i] += int(value)
+
+
+def main():
+    jobs = int(sys.argv[1])
+    runs = [arg.split(":", 2) for arg in sys.argv[2:]]
+
+    stats = {}
+    areas = {}
+    misses = []
+    latent = 0
+    problems = []
+    flips = 0
+    classes = []
+    excluded = 0
+    print("Unflipped runs:")
+    for stimulus, wanted, path in runs:
+        lines, golden, done, seconds, found = read_log(stimulus, int(wanted), path, jobs)
+        problems += found
+        flips += done
+        if not classes:
+            classes = [line[6:] for line in lines if line.startswith("CLASS ")]
+            excluded = sum(1 for line in lines if line.startswith("EXCLUDED "))
+        print(f"  {golden[len('golden run: '):] if golden else stimulus + ': none'}")
+        for line in lines:
+            if line.startswith(("commit:", "transfer ")):
+                print(f"    {line}")
+        if seconds > 0:
+            print(f"    {done} flips in {seconds:.1f} s with {jobs} workers, {done / seconds:.1f} flips/s")
+        for line in lines:
+            if line.startswith("STAT "):
+                group, *numbers = line[5:].split("|")
+                add(stats, group, numbers)
+                add(stats, f"{group} ({stimulus})", numbers)
+            elif line.startswith("AREA "):
+                label, *numbers = line[5:].split("|")
+                add(areas, label, numbers)
+            elif line.startswith("MISS "):
+                misses.append(f"{stimulus}: {line}")
+            elif line.startswith("LATENT "):
+                latent += 1
 
     print("Flop classes (bits):")
     for line in classes:
         print("  " + line)
-    print(f"  {len(excluded)} variables excluded, listed in the log")
-    if golden:
-        print(golden)
-    seconds = max((float(r.group(4)) for r in results), default=0.0)
-    if seconds > 0:
-        print(f"{flips} flips in {seconds:.1f} s with {jobs} workers, {flips / seconds:.1f} flips/s")
+    print(f"  {excluded} variables excluded, listed in the log")
 
-    print(f"{'group':24} {'flips':>7} {'misses':>7} {'frames':>7} {'latent':>7} {'counted':>8}")
+    print(f"{'group':40} {'flips':>7} {'misses':>7} {'frames':>7} {'latent':>7} {'counted':>8} {'shared':>7}")
     for group in sorted(stats):
-        f, m, frames, lat, counted = stats[group]
-        print(f"{group:24} {f:7} {m:7} {frames:7} {lat:7} {counted:8}")
+        f, m, frames, lat, counted, shared = stats[group]
+        print(f"{group:40} {f:7} {m:7} {frames:7} {lat:7} {counted:8} {shared:7}")
+
+    if areas:
+        print("Commit stimulus targets:")
+        print(f"  {'area':44} {'flips':>7} {'misses':>7} {'frames':>7}")
+        for label in sorted(areas):
+            f, m, frames = areas[label]
+            print(f"  {label:44} {f:7} {m:7} {frames:7}")
 
     causes = {}
     for line in misses:
-        for cause in re.match(r"MISS \[([^\]]*)\]", line).group(1).split(", "):
+        for cause in re.search(r"MISS \[([^\]]*)\]", line).group(1).split(", "):
             causes.setdefault(cause, []).append(line)
     print("Misses by cause:")
     for cause in sorted(causes):
@@ -62,7 +100,7 @@ def main():
         print(f"    {causes[cause][0]}")
     if not causes:
         print("  none")
-    print(f"{len(latent)} flips left state that differed at the end of the watch")
+    print(f"{latent} flips left state that differed at the end of the watch")
 
     for problem in problems:
         print("ERROR " + problem)
