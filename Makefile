@@ -27,6 +27,7 @@ ci:
 	$(MAKE) formal
 	$(MAKE) mutants
 	$(MAKE) coverage
+	$(MAKE) fi-ci
 
 test:
 	$(MAKE) gen-check regs-check
