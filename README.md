@@ -80,6 +80,8 @@ each one is named with it.
 | Standard-cell area after synthesis | 46,865 µm², 299,000 cells | | `synth` |
 | Triplicated flops left in the netlist | 2,954 in each of the three copies | three equal sets | `synth` |
 | Formal proofs | triplicated register and output strobe proved unbounded | pass | `formal` |
+| Fault injection, 20,000 single-flop flips over two stimuli | no latency slip, no frame changed by triplicated or ECC state, no ring or datapath flip spoiling more than one frame, every spoiled ring frame flagged; 1 miss on the count rule for an SRAM word read three times, since widened | no miss | `fi-full` |
+| Fault injection, CI share | 4,000 flips, no miss | no miss | `fi-ci` |
 | RTL line and branch coverage | 99.1% of lines, 96.6% of branches, all 20 cover points hit | 90% | `coverage` |
 | Planted test bugs | 23 of 30 killed by their tests, 5 proved equivalent, 2 waived with reasons | 30, at most two waived | `mutants` |
 
@@ -104,6 +106,12 @@ by reasoning, or a part not yet built.
   synthesized netlist has not been simulated from X in Icarus.
 - Upsets have not been injected into the synthesized netlist, and the
   fault-injection campaign runs on the RTL only.
+- The reset synchronizers were hit only once in the 20,000 flips. A flip
+  in synchronizer 0 pulses the reset of every flop that is not triplicated
+  and uses copy 0 (for example the output frame and strobe register), which
+  by reasoning can drop a frame. This has not been injected on purpose.
+- `fi-full` has not been run again since its SRAM count rule was widened
+  from two to four reads.
 - `pointuse_done`, the frame builder's report that the first new-set frame
   has passed it, reaches the commit sequencer as one wire. An upset there can
   end a commit's pending state a few crossings early.
