@@ -87,7 +87,7 @@ First review
      - serious
      - Commit state is triplicated to each point of use, and buffer
        addresses and stamps come from the triplicated counters.
-     - ``unit-norm``, ``unit-mac``, ``unit-frame`` (one switch copy missing or stray)
+     - ``unit-norm``, ``unit-mac``, ``unit-frame`` (one switch copy missing or stray), ``fi-full`` (commit state and active copies flipped during a commit)
    * - DR-12
      - One reset synchronizer fed every copy, and one registered
        fast-command decode could fake a resync.
@@ -107,7 +107,7 @@ First review
      - Not adopted. The requirements fix parity rings reloaded before the
        next slot. A ring flip spoils at most the frame computed with it,
        and that frame is flagged.
-     - ``uc1_l8_a3``, ``uc1_l16`` (ring flips), ``unit-mac``
+     - ``uc1_l8_a3``, ``uc1_l16`` (ring flips), ``unit-mac``, ``fi-full``
    * - DR-15
      - A double-error word could be delivered with fresh parity.
      - minor
@@ -123,7 +123,7 @@ First review
        configuration.
      - minor
      - The target's state, shift and address registers are triplicated.
-     - by construction; no upset has been injected into the target yet
+     - ``fi-ci``, ``fi-full`` (I2C target flipped during transfers, registers compared afterwards)
 
 Second review
 -------------

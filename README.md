@@ -53,10 +53,13 @@ The test command, which CI runs, is:
 make ci
 ```
 
-It runs lint (Verilator `-Wall` and slang), elaboration checks in Yosys,
-the unit and top-level tests, the formal proofs and the planted-bug
-(mutant) runs. `make synth` synthesizes the full design for ASAP7 and
-reports slow-corner timing; it is not part of CI.
+It runs lint (Verilator `-Wall`, slang and the Verible format check),
+elaboration checks in Yosys, the register-header and generated-table checks,
+the unit and top-level tests, the encoder check against onnxruntime, the
+formal proofs, the planted-bug (mutant) runs, coverage and the CI share of
+the fault injection. `make synth` synthesizes the full design for ASAP7 and
+reports slow-corner timing, and `make fi-full` runs all 20,000 flips; neither
+is part of CI.
 
 The tools are Verilator 5, slang, Yosys with `read_slang`, SymbiYosys,
 OpenROAD-flow-scripts for synthesis, and Python 3 with NumPy, onnx and
