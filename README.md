@@ -89,7 +89,12 @@ each one is named with it.
 | Planted test bugs | 23 of 30 killed by their tests, 5 proved equivalent, 2 waived with reasons | 30, at most two waived | `mutants` |
 
 Timing after synthesis uses ideal clocks and no wires, and the reset nets are
-not yet buffered, so only the data-pin paths are reported. Place and route
+not yet buffered, so only the data-pin paths are reported. The worst paths
+run from the weight SRAM's read data through the SEC-DED decoder and
+re-encoder into the scrubber's write-back word and the loader's copy word
+(1,511 ps), then the crossing counters of the timing unit (1,416 ps). These
+synthesis figures were measured before the last changes to the aligner's
+lock logic and the read muxes of the weight store and register file. Place and route
 (`make pnr`) has not been run yet: the full design is about 299,000 cells,
 far past what routes here in one piece, and the unit-by-unit layout flow
 is not written.
