@@ -114,10 +114,10 @@ by reasoning, or a part not yet built.
   synthesized netlist has not been simulated from X in Icarus.
 - Upsets have not been injected into the synthesized netlist, and the
   fault-injection campaign runs on the RTL only.
-- The reset synchronizers were hit only once in the 20,000 flips. A flip
-  in synchronizer 0 pulses the reset of every flop that is not triplicated
-  and uses copy 0 (for example the output frame and strobe register), which
-  by reasoning can drop a frame. This has not been injected on purpose.
+- The reset synchronizers hold 6 flop bits, which uniform draws rarely hit,
+  and no flips were aimed at them. A flip in synchronizer 0 pulses the reset
+  of every flop that is not triplicated and uses copy 0 (for example the
+  output frame and strobe register), which by reasoning can drop a frame.
 - `fi-full` has not been run again since its SRAM count rule was widened
   from two to four reads.
 - `pointuse_done`, the frame builder's report that the first new-set frame
