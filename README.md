@@ -79,9 +79,10 @@ each one is named with it.
 | Convolution and dense accumulators against onnxruntime | 0 mismatches in 1,110 frames | all match | `encoder-check` |
 | Latent codes within 2 LSB of the floating-point network on the 8-bit features | 99.81% to 100% per case | 99% | `encoder-check` |
 | Latent codes within 2 LSB of a floating-point encoder fed with channel values | 82.8% to 100% per case | 99% | `encoder-check` (missed, see known issues) |
-| Worst setup slack, ASAP7 slow corner, synthesized netlist | +740 ps at 2,270 ps | positive | `synth` |
-| Standard-cell area after synthesis | 46,865 µm², 299,000 cells | | `synth` |
-| Triplicated flops left in the netlist | 2,954 in each of the three copies | three equal sets | `synth` |
+| Worst setup slack, ASAP7 slow corner, synthesized netlist | +753 ps at 2,270 ps | positive | `synth` |
+| Worst hold slack, same netlist | -19 ps, only at flops fed straight from input pins | positive | `synth` |
+| Standard-cell area after synthesis | 46,953 µm², 300,000 cells | | `synth` |
+| Triplicated flops left in the netlist | 2,966 in each of the three copies | three equal sets | `synth` |
 | Formal proofs | triplicated register and output strobe proved unbounded | pass | `formal` |
 | Fault injection, 20,000 single-flop flips over two stimuli | no latency slip, no frame changed by triplicated or ECC state, no ring or datapath flip spoiling more than one frame, every spoiled ring frame flagged; 1 miss on the count rule for an SRAM word read three times, since widened | no miss | `fi-full` |
 | Fault injection, CI share | 4,000 flips, no miss | no miss | `fi-ci` |
@@ -92,10 +93,11 @@ Timing after synthesis uses ideal clocks and no wires, and the reset nets are
 not yet buffered, so only the data-pin paths are reported. The worst paths
 run from the weight SRAM's read data through the SEC-DED decoder and
 re-encoder into the scrubber's write-back word and the loader's copy word
-(1,511 ps), then the crossing counters of the timing unit (1,416 ps). These
-synthesis figures were measured before the last changes to the aligner's
-lock logic and the read muxes of the weight store and register file. Place and route
-(`make pnr`) has not been run yet: the full design is about 299,000 cells,
+(1,498 ps). The five hold violations are the I2C synchronizer and link
+sample flops, which take input pins directly with a zero minimum input
+delay and ideal clocks; input buffering in layout is expected to clear them,
+and the I2C pins are asynchronous anyway. Place and route
+(`make pnr`) has not been run yet: the full design is about 300,000 cells,
 far past what routes here in one piece, and the unit-by-unit layout flow
 is not written.
 
@@ -111,7 +113,9 @@ by reasoning, or a part not yet built.
   convolution amplifies it. Against the floating-point network fed with the
   block's own 8-bit features the figure is 99.8% to 100%.
 - Place and route (`make pnr`) is not written and has not been run, and the
-  synthesized netlist has not been simulated from X in Icarus.
+  synthesized netlist has not been simulated from X in Icarus. The
+  synthesized netlist has five hold violations of up to 19 ps at flops fed
+  straight from input pins (`synth`).
 - Upsets have not been injected into the synthesized netlist, and the
   fault-injection campaign runs on the RTL only.
 - The reset synchronizers hold 6 flop bits, which uniform draws rarely hit,
