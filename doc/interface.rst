@@ -152,10 +152,15 @@ into the lane's alignment buffer in the crossing that contains cycle
 SYNC and delay
 ~~~~~~~~~~~~~~
 
-Every sender replaces its data word with ``SYNC = 0xA5C31E5B`` on the last
+Every sender replaces its data word with ``SYNC = 0x25C31E5B`` on the last
 crossing of each orbit, the crossing whose BX is ``N - 1``. The senders
 follow the same fast commands as the block, so their BX equals the block's
 BX for the same crossing.
+
+SYNC has no border: no proper prefix of its 32 bits equals a suffix. Two
+occurrences of SYNC in the 64-bit window at different rotations would
+overlap in such a border, so SYNC can match at most one rotation of any
+window, whatever the data words on either side of it.
 
 The delay ``D`` of a lane is its write crossing minus the sender crossing,
 counted in crossings. ``D`` must be 0 to 15.
@@ -374,14 +379,29 @@ bit for bit.
 Features
 ~~~~~~~~
 
-With ``x_c`` the decoded value of channel ``c`` and ``S`` their sum:
+With ``x_c`` the decoded value of channel ``c`` and ``S`` their sum, the
+feature is ``x_c * 2^k / S`` rounded to nearest, where ``k`` is
+``NORM_SCALE`` (0 to 15):
 
 - if ``S = 0``, every feature is zero and ``ZERO_SUM`` is set;
 - otherwise let ``e`` be the position of the leading one of ``S`` and ``m``
-  the eight bits of ``S`` from the leading one down, zero-filled below bit
-  0 (``m`` is 128 to 255). Let ``R = floor(2^15 / m)`` (128 to 256).
-  Then ``f_c = min(255, floor(x_c * R * 2^k / 2^(8+e)))``, where ``k`` is
-  ``NORM_SCALE`` (0 to 15).
+  the twelve bits of ``S`` from the leading one down, zero-filled below bit
+  0, so ``m = floor(S / 2^(e-11))`` for ``e >= 11`` and ``m = S * 2^(11-e)``
+  otherwise (``m`` is 2,048 to 4,095);
+- the reciprocal is taken at the middle of the interval that ``m`` stands
+  for, ``R = floor(2^26 / (2m + 1) + 1/2)`` (8,193 to 16,380, 14 bits);
+- a decoded channel is ``x_c = u_c * 2^h_c`` with the 5-bit ``u_c`` and
+  ``h_c`` of the channel code (``u = M`` and ``h = 3`` for ``E = 0``,
+  ``u = 16 + M`` and ``h = E + 2`` otherwise). With ``P_c = u_c * R`` and
+  ``n = e + 14 - h_c - k``, the feature is
+  ``f_c = min(255, floor((P_c + 2^(n-1)) / 2^n))`` for ``n >= 1`` and
+  ``f_c = min(255, P_c * 2^(-n))`` for ``n <= 0``.
+
+``P_c / 2^n`` differs from ``x_c * 2^k / S`` by at most 0.08 LSB wherever
+the exact value is at most 255.5. The truncation of ``m`` contributes at
+most ``1 / 4097`` of the value, because the reciprocal of the interval's
+middle is used, and the rounding of ``R`` at most ``1 / 16386``. The
+feature is therefore within 0.58 LSB of the exact value below the clamp.
 
 A single channel carrying the whole sum gives about ``2^k``, so ``k = 8``
 maps the full sum to full scale.

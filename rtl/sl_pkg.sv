@@ -123,7 +123,7 @@ package sl_pkg;
   } sl_cmd_e;
 
   // LINK PROTOCOL
-  localparam logic [LinkW-1:0] SyncWord = 32'hA5C3_1E5B;
+  localparam logic [LinkW-1:0] SyncWord = 32'h25C3_1E5B;
 
   // FRAME LAYOUT (bit positions in the 192-bit frame)
   localparam int unsigned FrameTagLsb = 180;

@@ -30,7 +30,7 @@ constexpr int kCounters = 20;
 constexpr int kReloadWindow = 25;
 constexpr int kLoadCrossings = 23;
 constexpr int kMinOrbit = 64;
-constexpr uint32_t kSyncWord = 0xA5C31E5Bu;
+constexpr uint32_t kSyncWord = 0x25C31E5Bu;
 
 enum Status : uint16_t {
   kEmpty = 1 << 0,
