@@ -7,3 +7,4 @@ rtl/prim/sl_ram_flop.sv
 rtl/prim/sl_rst_sync.sv
 rtl/prim/sl_rst_gen.sv
 rtl/prim/sl_sync.sv
+rtl/prim/sl_csa_tree.sv

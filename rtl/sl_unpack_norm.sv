@@ -26,19 +26,19 @@ module sl_unpack_norm
   localparam int unsigned Rows = CFG.num_links / CFG.num_tiles;  // links per tile
   localparam int unsigned Mults = CFG.num_tiles * Columns;  // one row of every tile
   localparam int unsigned LeadW = $clog2(SumW);
-  localparam int unsigned MantW = 8;  // m, leading one included
+  localparam int unsigned MantW = 12;  // m, leading one included
   localparam int unsigned IndexW = MantW - 1;
-  localparam int unsigned RecipW = 9;
-  localparam int unsigned ProductW = ValueW + RecipW;
-  localparam int unsigned ScaleBase = 8;  // f = x R 2^k / 2^(ScaleBase + e)
-  localparam int unsigned MaxScale = 2 ** ShiftW - 1;
-  localparam int unsigned Headroom = MaxScale - ScaleBase;  // left shift for e = 0, k = 15
-  localparam int unsigned MaxAmount = (SumW - 1) + ScaleBase + Headroom;
-  localparam int unsigned AmountW = $clog2(MaxAmount + 1);
+  localparam int unsigned RecipW = 14;
+  localparam int unsigned CodeMantW = ChanW / 2 + 1;  // u
+  localparam int unsigned CodeExpW = ChanW / 2 + 1;  // h
+  localparam int unsigned ProductW = RecipW + CodeMantW;
+  localparam int unsigned ShiftBias = 14;  // n = e + ShiftBias - h - k
+  localparam int unsigned SignedShiftW = $clog2(SumW + ShiftBias) + 1;  // n, two's complement
+  localparam int unsigned AmountW = $clog2(ProductW + 1);
   localparam int unsigned EnergyMantW = 10;
   localparam logic [ShiftW-1:0] ScaleReset = 8;
-  localparam logic [RecipW-1:0] RecipMin = 128;
-  localparam logic [RecipW-1:0] RecipMax = 256;
+  localparam logic [RecipW-1:0] RecipMin = 8193;
+  localparam logic [RecipW-1:0] RecipMax = 16380;
   localparam logic [LeadW-1:0] TopBit = LeadW'(SumW - 1);
   localparam logic [LeadW-1:0] EnergyLead = LeadW'(EnergyMantW);
   localparam logic [LeadW-1:0] EnergyBias = LeadW'(EnergyMantW - 1);
@@ -62,10 +62,14 @@ module sl_unpack_norm
 
   typedef struct packed {
     logic [RecipW-1:0] recip;
-    logic [AmountW-1:0] shift;
-    logic [ProductW-1:0] overflow;
+    logic [SignedShiftW-1:0] base;  // e + ShiftBias - k
     sl_ctx_t ctx;
   } frame_t;
+
+  typedef struct packed {
+    logic left;  // n <= 0
+    logic [AmountW-1:0] drop;  // n - 1, capped at ProductW
+  } route_t;
 
   // TIMEBASE
   logic [2:0][CycleW-1:0] cycle_copies;
@@ -151,14 +155,15 @@ module sl_unpack_norm
 
   // NORMALIZE
   // The sum stays valid for a whole crossing, so this stage reads it directly
-  // next to the registered leading-one position. The fraction holds the bits
-  // below the leading one, zero-filled past bit 0.
+  // next to the registered leading-one position.
+  logic [IndexW-1:0] index;  // m - 2048, the bits below the leading one
   logic [EnergyMantW-1:0] fraction;
   logic [EnergyW-1:0] energy;
   logic [EnergyW-1:0] energy_q;
   logic [IndexW-1:0] index_q;
 
-  assign fraction = EnergyMantW'((sum << (TopBit - lead_q)) >> (SumW - 1 - EnergyMantW));
+  assign index = IndexW'((sum << (TopBit - lead_q)) >> (SumW - 1 - IndexW));
+  assign fraction = index[IndexW-1-:EnergyMantW];
 
   always_comb begin
     if (lead_q >= EnergyLead) begin
@@ -170,7 +175,7 @@ module sl_unpack_norm
 
   always_ff @(posedge clk_i) begin
     energy_q <= energy;
-    index_q  <= fraction[EnergyMantW-1-:IndexW];
+    index_q  <= index;
   end
 
   // RECIPROCAL
@@ -197,10 +202,7 @@ module sl_unpack_norm
 
   always_comb begin
     frame.recip = recip_q;
-    frame.shift = AmountW'(lead_q) + AmountW'(ScaleBase + Headroom) - AmountW'(scale);
-    for (int unsigned i = 0; i < ProductW; i++) begin
-      frame.overflow[i] = AmountW'(i) > frame.shift;
-    end
+    frame.base = SignedShiftW'(lead_q) + SignedShiftW'(ShiftBias) - SignedShiftW'(scale);
     frame.ctx = aligned_i.ctx;
     frame.ctx.zero_sum = zero_q;
     frame.ctx.saturated = |full_scale;
@@ -218,8 +220,12 @@ module sl_unpack_norm
   // byte x of link t * Rows + q.
   logic [Rows-1:0] operand_select;
   logic [Mults-1:0][ChanW-1:0] row_codes;
-  logic [Mults-1:0][ValueW-1:0] operand;
-  logic [Mults-1:0][ValueW-1:0] operand_q;
+  logic [Mults-1:0][CodeMantW-1:0] operand;
+  logic [Mults-1:0][CodeExpW-1:0] row_exponent;
+  logic [Mults-1:0][SignedShiftW-1:0] shift;
+  route_t [Mults-1:0] route;
+  logic [Mults-1:0][CodeMantW-1:0] operand_q;
+  route_t [Mults-1:0] route_q;
 
   for (genvar q = 0; q < Rows; q++) begin : g_select
     assign operand_select[q] = cycle == slot_cycle(CycOperand + q);
@@ -238,14 +244,32 @@ module sl_unpack_norm
 
   for (genvar m = 0; m < Mults; m++) begin : g_operand
     sl_norm_decode u_decode (
-        .code_i (row_codes[m]),
-        .value_o(operand[m])
+        .code_i    (row_codes[m]),
+        .mantissa_o(operand[m]),
+        .exponent_o(row_exponent[m])
     );
+
+    // n is two's complement. A negative n only sets the left flag.
+    assign shift[m] = frame_q.base - SignedShiftW'(row_exponent[m]);
+    assign route[m].left = shift[m][SignedShiftW-1] || shift[m] == '0;
+    assign route[m].drop = shift[m] > SignedShiftW'(ProductW) ? AmountW'(ProductW)
+                                                          : AmountW'(shift[m] - 1'b1);
   end
 
   always_ff @(posedge clk_i) begin
     if (|operand_select) begin
       operand_q <= operand;
+      route_q   <= route;
+    end
+  end
+
+  // The shift of each product follows it through the multiplier.
+  route_t [MultLatency-1:0][Mults-1:0] route_delay_q;
+
+  always_ff @(posedge clk_i) begin
+    route_delay_q[0] <= route_q;
+    for (int unsigned i = 1; i < MultLatency; i++) begin
+      route_delay_q[i] <= route_delay_q[i-1];
     end
   end
 
@@ -255,25 +279,24 @@ module sl_unpack_norm
 
   for (genvar m = 0; m < Mults; m++) begin : g_mult
     sl_norm_mult #(
-        .A_W(ValueW),
-        .B_W(RecipW)
+        .A_W(RecipW),
+        .B_W(CodeMantW)
     ) u_mult (
         .clk_i         (clk_i),
-        .multiplicand_i(operand_q[m]),
-        .multiplier_i  (frame_q.recip),
+        .multiplicand_i(frame_q.recip),
+        .multiplier_i  (operand_q[m]),
         .product_o     (product[m])
     );
 
     sl_norm_clamp #(
         .PRODUCT_W(ProductW),
         .AMOUNT_W (AmountW),
-        .HEADROOM (Headroom),
         .FEAT_W   (FeatW)
     ) u_clamp (
-        .product_i (product[m]),
-        .shift_i   (frame_q.shift),
-        .overflow_i(frame_q.overflow),
-        .feature_o (row_features[m])
+        .product_i(product[m]),
+        .left_i   (route_delay_q[MultLatency-1][m].left),
+        .drop_i   (route_delay_q[MultLatency-1][m].drop),
+        .feature_o(row_features[m])
     );
   end
 

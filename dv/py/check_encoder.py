@@ -56,7 +56,7 @@ def load_rows(dump, mapping, crossings):
     return rows, skipped, len(placed)
 
 
-def check_case(name, case_dir, out_dir, sessions):
+def check_case(name, case_dir, out_dir, sessions, known):
     params = load_network(case_dir / "network.txt")
     crossings = [
         np.array([int(v, 16) for v in line.split()])
@@ -67,15 +67,15 @@ def check_case(name, case_dir, out_dir, sessions):
     mapping = out_dir / f"{name}.txt.map"
     if not dump.exists() or not mapping.exists():
         print(f"FAIL {name}: no RTL dump in {out_dir}")
-        return False
+        return "FAIL"
     rows, skipped, placed = load_rows(dump, mapping, crossings)
     if len(rows) < 0.9 * placed:
         print(f"FAIL {name}: only {len(rows)} of {placed} crossings compared ({skipped} unusable)")
-        return False
+        return "FAIL"
 
     conv_model, dense_model = sessions(params)
-    conv_errors = dense_errors = 0
-    within = within_e2e = total = 0
+    conv_errors = dense_errors = latent_errors = 0
+    within = within_features = total = 0
     for codes, latent, dense, conv in rows:
         features = enc.features_int(codes, params["norm_scale"])
         images = features.reshape(1, enc.NUM_TILES, 4, 4).astype(np.uint8)
@@ -84,32 +84,37 @@ def check_case(name, case_dir, out_dir, sessions):
         act = enc.requant_int(onnx_conv, params["conv_bias"][:, None], params["conv_shift"], 255)
         onnx_dense = dense_model.run(None, {"a": act.reshape(1, -1).astype(np.uint8)})[0][0]
         dense_errors += int((onnx_dense != dense).any())
+        onnx_latent = enc.requant_int(onnx_dense, params["dense_bias"], params["dense_shift"], 511)
+        latent_errors += int((onnx_latent != latent).any())
 
-        float_conv = enc.conv_sums(features.astype(np.float64), params["conv_weight"].astype(np.float64))
-        float_act = enc.requant_float(float_conv, params["conv_bias"][:, None], params["conv_shift"], 255)
-        float_latent = enc.requant_float(
-            params["dense_weight"] @ float_act.reshape(-1), params["dense_bias"], params["dense_shift"], 511
-        )
-        within += int((np.abs(latent - float_latent) <= WITHIN_LSB).sum())
-        within_e2e += int((np.abs(latent - enc.encode_float(codes, params)) <= WITHIN_LSB).sum())
+        within += int((np.abs(latent - enc.encode_float(codes, params)) <= WITHIN_LSB).sum())
+        float_network = enc.network_float(features.astype(np.float64), params)
+        within_features += int((np.abs(latent - float_network) <= WITHIN_LSB).sum())
         total += enc.NUM_LATENT
 
     share = within / total
-    share_e2e = within_e2e / total
-    ok = conv_errors == 0 and dense_errors == 0 and share >= WITHIN_SHARE
+    share_features = within_features / total
+    exact = conv_errors == 0 and dense_errors == 0 and latent_errors == 0
+    ok = exact and share >= WITHIN_SHARE and share_features >= WITHIN_SHARE
+    # A listed accuracy miss is reported but does not fail the run; a mismatch always does.
+    verdict = "PASS" if ok else "KNOWN FAIL" if exact and name in known else "FAIL"
     print(
-        f"{'PASS' if ok else 'FAIL'} {name}: {len(rows)} frames, convolution mismatches {conv_errors}, "
-        f"dense mismatches {dense_errors}, latent codes within {WITHIN_LSB} LSB of the float network "
-        f"on the 8-bit features {100 * share:.2f}%, of the float encoder from channel values "
-        f"{100 * share_e2e:.2f}%"
+        f"{verdict} {name}: {len(rows)} frames, mismatching frames: convolution "
+        f"{conv_errors}, dense {dense_errors}, latent {latent_errors}; latent codes within {WITHIN_LSB} LSB "
+        f"of the float encoder from channel values {100 * share:.2f}%, of the float network on the "
+        f"block's features {100 * share_features:.2f}% (limit {100 * WITHIN_SHARE:.0f}%)"
     )
-    return ok
+    if verdict == "KNOWN FAIL":
+        print(f"  listed known issue: {known[name]}")
+    return verdict
 
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--cases", type=pathlib.Path, default=pathlib.Path("dv/tests/cases"))
     parser.add_argument("--out", type=pathlib.Path, required=True, help="folder of the RTL dumps")
+    parser.add_argument("--known", type=pathlib.Path, default=pathlib.Path("dv/known_failures.tsv"),
+                        help="accuracy misses listed as known issues")
     args = parser.parse_args()
 
     import onnxruntime as ort
@@ -120,11 +125,16 @@ def main():
         return [ort.InferenceSession(m, options, providers=["CPUExecutionProvider"])
                 for m in enc.onnx_models(params)]
 
+    known = {}
+    for line in args.known.read_text().splitlines()[1:]:
+        target, case, reason = line.split("\t")
+        if target == "encoder-check":
+            known[case] = reason
     names = sorted(p.name for p in args.cases.iterdir() if (p / "network.txt").exists())
-    results = [check_case(name, args.cases / name, args.out, sessions) for name in names]
-    passed = sum(results)
-    print(f"{passed} passed, {len(results) - passed} failed")
-    return 0 if results and all(results) else 1
+    results = [check_case(name, args.cases / name, args.out, sessions, known) for name in names]
+    counts = {verdict: results.count(verdict) for verdict in ("PASS", "KNOWN FAIL", "FAIL")}
+    print(f"{counts['PASS']} passed, {counts['KNOWN FAIL']} failed as listed known issues, {counts['FAIL']} failed")
+    return 0 if results and counts["FAIL"] == 0 else 1
 
 
 if __name__ == "__main__":

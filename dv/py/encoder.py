@@ -27,22 +27,29 @@ def encode_value(value):
 
 
 # FEATURES
+def reciprocal(mantissa):
+    """14-bit reciprocal at the middle of the 12-bit mantissa interval, rounded."""
+    odd = 2 * mantissa + 1
+    return ((1 << 27) + odd) // (2 * odd)
+
+
 def features_int(codes, scale):
     """Exact features of one crossing, as the specification defines them."""
+    codes = np.asarray(codes, dtype=np.int64)
     values = decode_code(codes)
     total = int(values.sum())
     if total == 0:
         return np.zeros(NUM_CHANNELS, dtype=np.int64)
     lead = total.bit_length() - 1
-    mantissa = (total << 7) >> lead if lead < 7 else total >> (lead - 7)
-    recip = (1 << 15) // mantissa
-    shift = 8 + lead - scale
-    product = values * recip
-    if shift >= 0:
-        scaled = product >> shift
-    else:
-        scaled = product << (-shift)
-    return np.minimum(scaled, 255)
+    mantissa = total >> (lead - 11) if lead >= 11 else total << (11 - lead)
+    exponent = codes >> 4
+    unit = np.where(exponent == 0, codes & 0xF, 16 + (codes & 0xF))
+    power = np.where(exponent == 0, 3, exponent + 2)
+    product = unit * reciprocal(mantissa)
+    shift = lead + 14 - power - scale
+    rounded = (product + (np.int64(1) << np.maximum(shift - 1, 0))) >> np.maximum(shift, 0)
+    widened = product << np.maximum(-shift, 0)
+    return np.minimum(np.where(shift >= 1, rounded, widened), 255)
 
 
 def features_float(codes, scale):
@@ -100,13 +107,17 @@ def encode_int(codes, params):
     return feats, conv, act, dense, latent
 
 
-def encode_float(codes, params):
-    """The same network in floating point, with no floor, rounding or table."""
-    feats = features_float(codes, params["norm_scale"])
-    conv = conv_sums(feats, params["conv_weight"].astype(np.float64))
+def network_float(features, params):
+    """Float64 network over the integer weights, rounded only at the latent code."""
+    conv = conv_sums(features, params["conv_weight"].astype(np.float64))
     act = requant_float(conv, params["conv_bias"][:, None], params["conv_shift"], 255).reshape(-1)
     dense = params["dense_weight"].astype(np.float64) @ act
-    return requant_float(dense, params["dense_bias"], params["dense_shift"], 511)
+    return np.floor(requant_float(dense, params["dense_bias"], params["dense_shift"], 511) + 0.5)
+
+
+def encode_float(codes, params):
+    """The network in float64 from the channel values, with no table or feature rounding."""
+    return network_float(features_float(codes, params["norm_scale"]), params)
 
 
 # ONNX

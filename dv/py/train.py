@@ -1,4 +1,4 @@
-"""Trains the small autoencoder in NumPy and writes the integer test cases."""
+"""Trains the small autoencoder in NumPy and writes every encoder test case."""
 
 import argparse
 import pathlib
@@ -8,6 +8,7 @@ import numpy as np
 import encoder as enc
 
 RNG_SEED = 20261220
+CALIBRATION_CROSSINGS = 512
 
 
 # SYNTHETIC INPUTS
@@ -35,11 +36,51 @@ def shower_values(rng, count):
     return np.minimum(tiles.reshape(count, 48), 4_063_232)
 
 
-def codes_for(rng, count):
-    codes = enc.encode_value(shower_values(rng, count))
-    saturated = rng.random(count) < 0.02
+def saturate_some(rng, codes, share):
+    saturated = rng.random(len(codes)) < share
     codes[saturated, rng.integers(0, 48, saturated.sum())] = 0xFF
     return codes
+
+
+def codes_for(rng, count):
+    return saturate_some(rng, enc.encode_value(shower_values(rng, count)), 0.02)
+
+
+def tile_shower_codes(rng, count):
+    """At most one shower inside each tile, a few empty crossings and a few saturated channels."""
+    rows, cols = np.mgrid[0:4, 0:4]
+    values = np.zeros((count, enc.NUM_TILES, 4, 4))
+    for n in range(count):
+        if rng.random() < 0.07:
+            continue
+        for tile in range(enc.NUM_TILES):
+            values[n, tile] = rng.exponential(30.0, size=(4, 4)) * (rng.random((4, 4)) < 0.2)
+            if rng.random() < 0.6:
+                centre_y, centre_x = rng.uniform(-0.5, 3.5, 2)
+                width = rng.uniform(0.4, 1.6)
+                energy = 10.0 ** rng.uniform(2.5, 7.0)
+                profile = np.exp(-((rows - centre_y) ** 2 + (cols - centre_x) ** 2) / (2 * width**2))
+                values[n, tile] += energy * profile / profile.sum()
+    values = np.minimum(values.reshape(count, enc.NUM_CHANNELS), 4_063_232)
+    return saturate_some(rng, enc.encode_value(values), 0.03)
+
+
+def narrow_core_codes(rng, count):
+    """One core per tile whose exponent drops by four for every cell of distance."""
+    codes = np.zeros((count, enc.NUM_TILES, 4, 4), dtype=np.int64)
+    rows, cols = np.mgrid[0:4, 0:4]
+    for n in range(count):
+        if rng.random() < 0.08:
+            continue
+        for tile in range(enc.NUM_TILES):
+            if rng.random() < 0.3:
+                continue
+            centre_y, centre_x = rng.integers(0, 4, 2)
+            distance = np.abs(rows - centre_y) + np.abs(cols - centre_x)
+            exponent = int(rng.integers(6, 16)) - 4 * distance
+            mantissa = rng.integers(0, 16, (4, 4))
+            codes[n, tile] = np.where(exponent > 0, (np.maximum(exponent, 0) << 4) | mantissa, 0)
+    return saturate_some(rng, codes.reshape(count, enc.NUM_CHANNELS), 0.02)
 
 
 # FLOAT MODEL
@@ -119,53 +160,68 @@ class Autoencoder:
 
 
 # QUANTIZATION
-def quantize(model, sample_features):
-    """Integer weights, biases and shifts for features scaled by 2^8."""
+def shift_for(values, top):
+    """Smallest shift that brings the largest value within top."""
+    peak = max(float(np.max(values)), 1.0)
+    return int(np.clip(np.ceil(np.log2(peak / top)), 0, 15))
+
+
+def calibrate_conv(params, calibration_codes):
+    features = np.stack([enc.features_int(c, params["norm_scale"]) for c in calibration_codes])
+    conv = enc.conv_sums(features, params["conv_weight"])
+    params["conv_shift"] = shift_for(np.maximum(conv + params["conv_bias"][:, None], 0), 255)
+    act = enc.requant_int(conv, params["conv_bias"][:, None], params["conv_shift"], 255)
+    return act.reshape(len(calibration_codes), -1)
+
+
+def calibrate_dense(params, act):
+    dense = act @ params["dense_weight"].T
+    params["dense_shift"] = shift_for(np.maximum(dense + params["dense_bias"], 0), 511)
+    return params
+
+
+def calibrate(params, calibration_codes):
+    """Shifts from the largest activation and latent over the calibration crossings.
+
+    No calibration crossing clamps an activation or a latent, which leaves up to one bit of
+    headroom in the latent codes.
+    """
+    return calibrate_dense(params, calibrate_conv(params, calibration_codes))
+
+
+def quantize(model, calibration_codes):
+    """Integer weights and biases for features scaled by 2^8, shifts calibrated."""
     p = model.params
     w1_scale = np.abs(p["w1"]).max() / 31.0
     conv_weight = np.clip(np.round(p["w1"] / w1_scale), -32, 31).astype(np.int64)
-    conv_weight = conv_weight.reshape(enc.NUM_TILES, enc.NUM_FILTERS, 3, 3)
-    conv_bias = np.round(p["b1"].reshape(-1) * 256.0 / w1_scale).astype(np.int64)
-
-    conv = enc.conv_sums(sample_features, conv_weight)
-    peak = max(np.percentile(np.maximum(conv + conv_bias[:, None], 0), 99.5), 1.0)
-    conv_shift = int(np.clip(np.ceil(np.log2(peak / 255.0)), 0, 15))
-    conv_bias = np.clip(conv_bias, -32768, 32767)
-
-    act = np.stack([enc.requant_int(c, conv_bias[:, None], conv_shift, 255).reshape(-1)
-                    for c in conv])
-    w2_scale = np.abs(p["w2"]).max() / 31.0
-    dense_weight = np.clip(np.round(p["w2"] / w2_scale), -32, 31).astype(np.int64)
-    act_scale = 256.0 / w1_scale / 2.0**conv_shift
-    dense_bias = np.round(p["b2"] * act_scale / w2_scale).astype(np.int64)
-    dense = act @ dense_weight.T
-    peak = max(np.percentile(np.maximum(dense + dense_bias, 0), 99.5), 1.0)
-    dense_shift = int(np.clip(np.ceil(np.log2(peak / 511.0)), 0, 15))
-    dense_bias = np.clip(dense_bias, -32768, 32767)
-    return {
+    params = {
         "norm_scale": 8,
-        "conv_shift": conv_shift,
-        "dense_shift": dense_shift,
-        "conv_weight": conv_weight,
-        "conv_bias": conv_bias,
-        "dense_weight": dense_weight,
-        "dense_bias": dense_bias,
+        "conv_weight": conv_weight.reshape(enc.NUM_TILES, enc.NUM_FILTERS, 3, 3),
+        "conv_bias": np.clip(np.round(p["b1"].reshape(-1) * 256.0 / w1_scale), -32768, 32767).astype(np.int64),
     }
+    act = calibrate_conv(params, calibration_codes)
+
+    w2_scale = np.abs(p["w2"]).max() / 31.0
+    act_scale = 256.0 / w1_scale / 2.0 ** params["conv_shift"]
+    params["dense_weight"] = np.clip(np.round(p["w2"] / w2_scale), -32, 31).astype(np.int64)
+    params["dense_bias"] = np.clip(np.round(p["b2"] * act_scale / w2_scale), -32768, 32767).astype(np.int64)
+    return calibrate_dense(params, act)
 
 
-def random_params(rng):
-    return {
-        "norm_scale": int(rng.integers(6, 11)),
-        "conv_shift": int(rng.integers(4, 9)),
-        "dense_shift": int(rng.integers(6, 11)),
-        "conv_weight": rng.integers(-32, 32, (enc.NUM_TILES, enc.NUM_FILTERS, 3, 3)),
-        "conv_bias": rng.integers(-2000, 2000, enc.NUM_CONV),
-        "dense_weight": rng.integers(-32, 32, (enc.NUM_LATENT, enc.NUM_ACT)),
-        "dense_bias": rng.integers(-20000, 20000, enc.NUM_LATENT),
+def random_params(rng, norm_scale, weight_limits, conv_bias_limit, dense_bias_limit, calibration_codes):
+    """Uniform weights and biases, with 32 standing for the full signed 6-bit range."""
+    conv_limit, dense_limit = weight_limits
+    params = {
+        "norm_scale": norm_scale,
+        "conv_weight": rng.integers(-conv_limit, min(conv_limit, 31) + 1, (enc.NUM_TILES, enc.NUM_FILTERS, 3, 3)),
+        "conv_bias": rng.integers(-conv_bias_limit, conv_bias_limit + 1, enc.NUM_CONV),
+        "dense_weight": rng.integers(-dense_limit, min(dense_limit, 31) + 1, (enc.NUM_LATENT, enc.NUM_ACT)),
+        "dense_bias": rng.integers(-dense_bias_limit, dense_bias_limit + 1, enc.NUM_LATENT),
     }
+    return calibrate(params, calibration_codes)
 
 
-def add_anomaly_settings(params, rng, codes):
+def add_anomaly_settings(params, codes):
     latents = np.stack([enc.encode_int(c, params)[4] for c in codes[:64]])
     params["latent_ref"] = np.clip(np.round(latents.mean(0)), 0, 511).astype(np.int64)
     distances = np.abs(latents - params["latent_ref"]).sum(1)
@@ -206,17 +262,31 @@ def main():
 
     rng = np.random.default_rng(RNG_SEED)
     train_codes = codes_for(rng, 4000)
+    calibration = train_codes[:CALIBRATION_CROSSINGS]
+
+    # Trained set
     train_features = np.stack([enc.features_float(c, 8) for c in train_codes]) / 256.0
     model = Autoencoder(rng)
     loss = model.train(train_features, rng)
     print(f"training loss {loss:.5f}")
-
-    sample = np.stack([enc.features_int(c, 8) for c in train_codes[:512]])
-    trained = add_anomaly_settings(quantize(model, sample), rng, train_codes)
+    trained = add_anomaly_settings(quantize(model, calibration), train_codes)
     write_case(args.out / "ae_trained", trained, codes_for(rng, args.crossings))
+
+    # Random sets on the training showers
     for index in range(2):
-        params = add_anomaly_settings(random_params(rng), rng, train_codes)
+        params = random_params(rng, 8, (32, 32), 2000, 20000, calibration)
+        params = add_anomaly_settings(params, train_codes)
         write_case(args.out / f"ae_random{index}", params, codes_for(rng, args.crossings))
+
+    # Random set on showers kept inside their tiles
+    params = random_params(rng, 7, (32, 32), 300, 2000, tile_shower_codes(rng, CALIBRATION_CROSSINGS))
+    codes = tile_shower_codes(rng, 120)
+    write_case(args.out / "random_showers", add_anomaly_settings(params, codes), codes)
+
+    # Small random weights on narrow cores
+    params = random_params(rng, 9, (12, 20), 300, 2000, narrow_core_codes(rng, CALIBRATION_CROSSINGS))
+    codes = narrow_core_codes(rng, 90)
+    write_case(args.out / "narrow_core", add_anomaly_settings(params, codes), codes, latency=10, align=3)
 
 
 if __name__ == "__main__":

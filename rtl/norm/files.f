@@ -1,4 +1,3 @@
-rtl/norm/sl_csa_tree.sv
 rtl/norm/sl_norm_decode.sv
 rtl/norm/sl_norm_sum.sv
 rtl/norm/sl_norm_mult.sv

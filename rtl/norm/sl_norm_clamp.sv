@@ -1,25 +1,38 @@
-// Feature shift with saturation at full scale.
+// Rounded right shift of a feature product with saturation at full scale.
 module sl_norm_clamp #(
-    parameter int unsigned PRODUCT_W = 31,
-    parameter int unsigned AMOUNT_W = 6,
-    parameter int unsigned HEADROOM = 7,
+    parameter int unsigned PRODUCT_W = 19,
+    parameter int unsigned AMOUNT_W = 5,
     parameter int unsigned FEAT_W = 8
 ) (
     input  logic [PRODUCT_W-1:0] product_i,
-    input  logic [ AMOUNT_W-1:0] shift_i,     // right shift of the product padded by HEADROOM zeros
-    input  logic [PRODUCT_W-1:0] overflow_i,  // product bits that reach full scale
+    input  logic                 left_i,     // n <= 0
+    input  logic [ AMOUNT_W-1:0] drop_i,     // n - 1 for n >= 1, at most PRODUCT_W
     output logic [   FEAT_W-1:0] feature_o
 );
 
-  localparam int unsigned PaddedW = PRODUCT_W + HEADROOM;
+  localparam int unsigned HalfW = FEAT_W + 1;  // feature and the bit below it
 
-  logic [PaddedW-1:0] padded;
-  logic [ FEAT_W-1:0] shifted;
-  logic               saturate;
+  logic [PRODUCT_W-1:0] kept;
+  logic [   FEAT_W-1:0] rounded;
+  logic                 saturate;
 
-  assign padded = {product_i, HEADROOM'(0)};
-  assign shifted = FEAT_W'(padded >> shift_i);
-  assign saturate = |(product_i & overflow_i);
-  assign feature_o = saturate ? '1 : shifted;
+  // ROUNDING
+  // The product is shifted by n - 1 and the bit below the feature LSB is
+  // added back, which equals adding 2^(n-1) before the full shift.
+  assign kept = product_i >> drop_i;
+  assign rounded = kept[HalfW-1:1] + FEAT_W'(kept[0]);
+
+  // SATURATION
+  // A nonzero product is at least the smallest reciprocal (8,193), so every
+  // left shift saturates and the product is not shifted at all for n <= 0.
+  always_comb begin
+    if (left_i) begin
+      saturate = |product_i;
+    end else begin
+      saturate = |kept[PRODUCT_W-1:HalfW] || &kept[HalfW-1:0];
+    end
+  end
+
+  assign feature_o = saturate ? '1 : rounded;
 
 endmodule

@@ -1,31 +1,33 @@
-// Channel code to decoded value.
+// Channel code to a 5-bit mantissa and a binary exponent.
 module sl_norm_decode
   import sl_pkg::*;
-(
-    input  logic [ ChanW-1:0] code_i,
-    output logic [ValueW-1:0] value_o
+#(
+    localparam int unsigned FieldW = ChanW / 2,
+    localparam int unsigned MantissaW = FieldW + 1,
+    localparam int unsigned ExponentW = FieldW + 1
+) (
+    input  logic [    ChanW-1:0] code_i,
+    output logic [MantissaW-1:0] mantissa_o,  // u, the value is u * 2^h
+    output logic [ExponentW-1:0] exponent_o   // h
 );
 
-  localparam int unsigned FieldW = ChanW / 2;
-  localparam int unsigned AmountW = FieldW + 1;
-  localparam logic [AmountW-1:0] ExponentBias = 2;
+  localparam logic [ExponentW-1:0] ExponentBias = 2;
+  localparam logic [ExponentW-1:0] ExponentZero = 3;
 
-  logic [ FieldW-1:0] exponent;
-  logic [ FieldW-1:0] mantissa;
-  logic [AmountW-1:0] amount;
+  logic [FieldW-1:0] code_exponent;
+  logic [FieldW-1:0] code_mantissa;
 
-  assign exponent = code_i[ChanW-1:FieldW];
-  assign mantissa = code_i[FieldW-1:0];
+  assign code_exponent = code_i[ChanW-1:FieldW];
+  assign code_mantissa = code_i[FieldW-1:0];
 
-  // The shift amount is one bit wider than the exponent because exponents 14
-  // and 15 shift by 16 and 17.
-  assign amount   = AmountW'(exponent) + ExponentBias;
-
+  // Codes with E = 0 and E = 1 share h = 3, the first without the leading one.
   always_comb begin
-    if (exponent == '0) begin
-      value_o = ValueW'({mantissa, 3'b000});
+    if (code_exponent == '0) begin
+      mantissa_o = {1'b0, code_mantissa};
+      exponent_o = ExponentZero;
     end else begin
-      value_o = ValueW'({1'b1, mantissa}) << amount;
+      mantissa_o = {1'b1, code_mantissa};
+      exponent_o = ExponentW'(code_exponent) + ExponentBias;
     end
   end
 

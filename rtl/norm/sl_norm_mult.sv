@@ -1,7 +1,7 @@
 // Unsigned multiplier in two stages, compression then carry-propagate add.
 module sl_norm_mult #(
-    parameter int unsigned A_W = 22,
-    parameter int unsigned B_W = 9,
+    parameter int unsigned A_W = 14,
+    parameter int unsigned B_W = 5,
     localparam int unsigned ProductW = A_W + B_W
 ) (
     input  logic                clk_i,

@@ -10,21 +10,28 @@ module sl_norm_sum
     output logic [        SumW-1:0]            sum_o
 );
 
-  logic [NUM_CHANNELS-1:0][ValueW-1:0] value;
-  logic [NUM_CHANNELS-1:0][  SumW-1:0] widened;
-  logic [    MID_ROWS-1:0][  SumW-1:0] tree;
-  logic [    MID_ROWS-1:0][  SumW-1:0] tree_q;
-  logic [             1:0][  SumW-1:0] carry_save;
-  logic [             1:0][  SumW-1:0] carry_save_q;
-  logic [        SumW-1:0]             sum_q;
+  localparam int unsigned MantissaW = ChanW / 2 + 1;
+  localparam int unsigned ExponentW = ChanW / 2 + 1;
+
+  logic [NUM_CHANNELS-1:0][MantissaW-1:0] mantissa;
+  logic [NUM_CHANNELS-1:0][ExponentW-1:0] exponent;
+  logic [NUM_CHANNELS-1:0][   ValueW-1:0] value;
+  logic [NUM_CHANNELS-1:0][     SumW-1:0] widened;
+  logic [    MID_ROWS-1:0][     SumW-1:0] tree;
+  logic [    MID_ROWS-1:0][     SumW-1:0] tree_q;
+  logic [             1:0][     SumW-1:0] carry_save;
+  logic [             1:0][     SumW-1:0] carry_save_q;
+  logic [        SumW-1:0]                sum_q;
 
   // DECODE
   for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_decode
     sl_norm_decode u_decode (
-        .code_i (code_i[c]),
-        .value_o(value[c])
+        .code_i    (code_i[c]),
+        .mantissa_o(mantissa[c]),
+        .exponent_o(exponent[c])
     );
 
+    assign value[c]   = ValueW'(mantissa[c]) << exponent[c];
     assign widened[c] = SumW'(value[c]);
   end
 

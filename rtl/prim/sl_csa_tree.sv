@@ -37,6 +37,8 @@ module sl_csa_tree #(
   localparam int unsigned Levels = level_count();
 
   // LEVELS
+  // Carries out of the top bit are dropped, so the output rows add up to the
+  // input rows modulo 2^WIDTH. Signed rows must be sign-extended to WIDTH first.
   for (genvar l = 0; l <= Levels; l++) begin : g_level
     localparam int unsigned Rows = rows_at(l);
 
