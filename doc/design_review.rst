@@ -184,3 +184,74 @@ Second review
        with ``LOAD_FAIL``, frames become ``NOT_LOADED`` and shadow writes
        reopen.
      - ``unit-store``, ``unit-timing`` (check and load failures)
+
+Design findings
+---------------
+
+These cases were found in the design itself, by tests and by reasoning.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix or reason
+     - Covered by
+   * - DR-24
+     - The frame builder's report that the first new-set frame has passed
+       it (``pointuse_done``) reached the commit sequencer as one wire from
+       one flop. One upset could end a commit's pending state a few
+       crossings early.
+     - serious
+     - The report is a triplicated register whose copies follow their own
+       tick copies, and the sequencer votes the three copies.
+     - ``unit-timing`` (one copy raised alone, one copy missing),
+       ``unit-frame`` (one copy flipped, one tick copy upset)
+   * - DR-25
+     - The old SYNC word overlapped itself by one bit. A data word
+       ``{SYNC[30:0], 1}`` before SYNC at rotation 31 made the
+       lowest-rotation rule lock at rotation 0.
+     - serious
+     - SYNC is ``0x25C31E5B``, which has no border and can therefore match
+       at most one rotation of any window.
+     - ``unit-align`` (neighbours shaped like SYNC shifted by 1 to 31 bits
+       on both sides, at all 32 rotations)
+   * - DR-26
+     - A commit taken during the 512-cycle SRAM initialization sent its
+       check to a store that ignored it, and stayed pending until the next
+       reset.
+     - minor, because a commit cannot arrive over I2C that early
+     - The sequencer holds the commit in the check state and starts the
+       check once ``init_done`` is set.
+     - ``unit-timing`` (commit in the first cycle after the first and the
+       second reset copy is released, during the initialization, with
+       skewed ``init_done`` copies)
+   * - DR-27
+     - The weight store served a waiting window access in free cycles of
+       the last loader slot and of the copy. A read then saw the old
+       contents, and a shadow write could be overwritten by the copy.
+     - minor, because the register file refuses window commands while a
+       commit is pending
+     - A window access is served or refused only while the loader is idle.
+     - ``unit-store`` (read held over a load and copy, write refused after
+       a check, shadow write during a load)
+   * - DR-28
+     - Every flop kept in one copy, the output frame and strobe register
+       among them, was reset from synchronizer 0. A flip in that
+       synchronizer dropped or spoiled a frame, and a flip during the
+       release could move the release of those flops.
+     - serious
+     - Those flops are reset by the majority of the three synchronizers,
+       generated in ``sl_rst_gen``. One synchronizer alone cannot pulse it
+       or move its release.
+     - ``unit-prim`` (every synchronizer flop flipped in every cycle
+       around the release), ``fi-reset`` run by ``fi-ci``
+   * - DR-29
+     - ``out_strobe`` came from one flop, so one upset dropped a strobe or
+       added one in the wrong cycle.
+     - serious
+     - The strobe register is triplicated and voted at the port.
+     - ``formal`` (strobe proof with one copy flipped in any cycle),
+       ``unit-prim``, ``unit-frame`` (one copy flipped each way)

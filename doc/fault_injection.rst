@@ -21,6 +21,8 @@ is expected, so assertions are off and the campaign judges the ports only.
 - A flip restores the checkpoint before its cycle, replays the recorded
   inputs and inverts the bit after the inputs of its cycle are applied, so
   the flipped value is seen by the logic of that cycle.
+- A backdoor weight load that falls inside the replayed cycles is written
+  into the SRAM arrays again, in the same cycle as in the unflipped run.
 - The run is watched for 24 crossings after the flip (64 for the weight
   SRAM, which needs a full scrub sweep), to the next checkpoint. Then every
   flop is compared with the unflipped run, and the watch goes on for up to
@@ -92,6 +94,27 @@ handful of times.
 A flip during a transfer whose state has not recovered by the end of the
 watch is followed until the transfer has landed, so that a wrong register
 write is seen.
+
+Reset synchronizers
+-------------------
+
+The six flops of the three reset synchronizers have their own stimulus,
+``reset``, because uniform draws over some 100,000 bits almost never reach
+them. It is the idle stimulus with its span moved to the start of the run.
+The span opens four crossings before the first slot, while ``rst_n`` is
+still low, and ends where the idle span begins. It therefore covers the
+release, the SRAM initialization, the I2C set-up, the first commit and two
+orbits of loaded frames.
+
+- The first 528 flips take every synchronizer bit in every cycle of the
+  first eight crossings of the span. These are the last 22 cycles with
+  ``rst_n`` low, the release and the first four slots.
+- The other flips take a random bit and a random cycle in the rest of the
+  span.
+
+The pass rules are the same as for the other stimuli. A synchronizer flip
+must not change ``out_strobe`` in any cycle or any frame, which rules out a
+lost, added or moved frame, and it may add counts on counters 0 to 6 only.
 
 Flop classes
 ------------
@@ -339,12 +362,23 @@ been run again with the widened rule.
 The ``fi-ci`` target ran 4,000 flips (2,000 per stimulus) without a miss
 in 90 s, including an incremental build.
 
+We ran the reset share with ``make FI_JOBS=2 fi-ci``, seed 1. Its 1,000
+flips (528 in the release window, 472 later) gave no miss, no changed
+frame and no state left behind. The unflipped run took 15 s and the flips
+26 s with two workers. The same share run on the RTL from before the
+majority reset gave 46 misses in 1,000 flips, all of them in synchronizer
+0. Of these, 30 flips changed ``out_strobe`` and a frame, 17 disturbed
+``sda_oe`` and 2 broke the counter rule, and 12 misses fell in the release
+window.
+
 Running
 -------
 
 ``make -f dv/fi/fi.mk fi-build`` builds the model and the flop list.
-The ``fi-ci`` target runs the first 2,000 flips of each stimulus, and
-``fi-full`` runs 10,000 of each. ``FI_SEED``, ``FI_JOBS`` and
-``FI_CI_FLIPS`` can be set on the command line. The logs (one per
+The ``fi-ci`` target runs the first 2,000 flips of the idle and the commit
+stimulus, then the reset share (``fi-reset``, 1,000 flips). ``fi-full``
+runs 10,000 flips of the idle and the commit stimulus. ``FI_SEED``,
+``FI_JOBS``, ``FI_CI_FLIPS`` and ``FI_RESET_FLIPS`` can be set on the
+command line. ``FI_RESET_FLIPS`` must be at least 528. The logs (one per
 stimulus) and the summary are in ``build/fi``, and the last line of the
 summary has the form ``fi: N passed, M failed``.

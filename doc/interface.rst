@@ -15,7 +15,7 @@ Ports
 -----
 
 All inputs are sampled on the rising edge of ``clk``. All outputs come from
-flops.
+flops, except ``out_strobe``, which is the majority of three flops.
 
 .. list-table::
    :header-rows: 1
@@ -93,6 +93,51 @@ Buffers, ring words, pipeline registers and the weight SRAM are not reset.
 After reset the weight store writes every SRAM word with a zero codeword
 (512 cycles) and frames are empty with ``NOT_LOADED`` until the first
 commit has loaded a weight set.
+
+A reset leaves each part of the block as below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - State after reset
+   * - Timing
+     - Slot counters stopped until the first slot. No commit pending, no
+       weight set loaded, ``SET_ID`` 0, and the active ``L``, ``A`` and
+       ``N`` at the reset values of ``LATENCY``, ``ALIGN`` and
+       ``ORBIT_LEN``.
+   * - Link aligner
+     - Every lane searching with no candidate. ``LANE_STATE``,
+       ``LANE_ROTATION`` and ``LANE_CYCLE`` read zero.
+   * - Normalizer, MAC array and frame builder
+     - Frame configuration at the reset values of the shadow registers.
+       ``out_strobe`` low and ``out_data`` zero until the first frame.
+   * - Weight store
+     - Bank 0 active and the SRAM initialization running. It takes 512
+       cycles from the release and ends when ``STATUS.INIT_DONE`` is set.
+       Until then no window access, ring repair or shadow check is served.
+   * - Slow control
+     - Registers, counters and ``ERROR`` at their reset values, and the I2C
+       target idle.
+
+No port accepts a transfer while the logic behind it is in reset. Link
+words, fast commands and ``bx_marker`` are ignored, and the I2C target
+acknowledges nothing. Inside the block a request is taken by a unit's
+triplicated state only when at least two of its copies are out of reset,
+because the two copies still in reset outvote the third. The copies leave
+reset at most one cycle apart. A request in the first cycle after only one
+copy has left reset is therefore dropped, and one in the first cycle after
+the second copy has left reset is taken.
+
+A pulse on one synchronizer output (for example after an upset) resets
+that copy of every triplicated register alone, and the vote restores it
+from the other two copies in the next cycle.
+
+Flops kept in one copy (the output frame register, the event registers,
+the I2C pin synchronizer and the ``sda_oe`` register) are reset by the
+majority of the three synchronizer outputs. They leave reset with the
+second copy, and a pulse on one synchronizer output or an early or late
+release of one synchronizer does not reach them.
 
 The first slot
 ~~~~~~~~~~~~~~
@@ -706,8 +751,15 @@ A ``WCMD`` write is refused with ``WSTATUS.REFUSED`` and
 either bank is allowed and returns the corrected word, with ``SINGLE`` or
 ``DOUBLE`` reporting what the decoder found. ``WCMD`` writes are shadow
 writes and are refused while a commit is pending. ``WDATA`` and ``WADDR``
-must not be written while ``BUSY`` is set. While a reload window runs the
-window access waits, because the loader has priority on the SRAM port.
+must not be written while ``BUSY`` is set.
+
+A ``WCMD`` access is carried out only while the weight store runs no
+initialization, shadow check, ring load or shadow copy. Until then it waits
+with ``BUSY`` set, even where the loader leaves SRAM cycles free. The
+refusal of a write is decided with the bank roles of the cycle in which the
+access is carried out. A read that waited through a commit therefore
+returns the bank that ``WADDR`` names after the load and the copy, and a
+write whose bank has become active meanwhile is refused.
 
 Counters
 ~~~~~~~~
@@ -774,7 +826,10 @@ and no frame mixes two sets.
    ``N`` is below 64 (``COMMIT_ORBIT``). Otherwise the commit is pending
    from this write on.
 #. Check. The weight store reads all 253 shadow words. A double error
-   refuses the commit (``COMMIT_SRAM``) and ends it.
+   refuses the commit (``COMMIT_SRAM``) and ends it. The check starts only
+   once the SRAM initialization has ended. A commit accepted before then is
+   held, not refused. It is pending from the write, ``COMMIT_STATE`` reads
+   check, and the check starts within two cycles of ``INIT_DONE`` rising.
 #. Armed. The reload window starts in the first crossing with BX
    ``N - 25 + A`` (active ``N`` and ``A``) that begins with the commit
    armed. If an orbit error brings BX to 0 while the commit is armed, the
@@ -853,8 +908,9 @@ Meeting requests
      - Outcome
    * - Ring repair, ring loader, window access and scrubber on the SRAM
      - One port, served in that order. A loader word that loses the port
-       is retried in the next slot. A window access waits for a free
-       cycle. The scrubber uses what is left.
+       is retried in the next slot. A window access waits until no
+       initialization, check, load or copy runs, then for a free cycle.
+       The scrubber uses what is left.
    * - Repair and loader on the weight bus
      - Repair wins. The repair carries its bank and is dropped when the
        bank roles changed between its read and its delivery.

@@ -23,19 +23,24 @@ Unit testbenches
    * - ``unit-prim``
      - building blocks
      - SEC-DED codec at four widths with single and double flips, the
-       triplicated register under upsets, the concurrent form of the
-       triplicated-register proof
+       triplicated register under upsets, the concurrent form of both
+       proofs, the reset majority with every synchronizer flop flipped in
+       every cycle from two before the release to eight after it
    * - ``unit-timing``
      - ``sl_timing``
      - slot start from the marker, fast-command correction and detection,
        orbit errors, crossing history, commit sequencing in the normal case,
        with an early orbit start while armed and while loading, with a late
-       loader, a check failure and a load failure
+       loader, a check failure and a load failure, one point-of-use copy
+       upset, commits during the SRAM initialization and in the first cycle
+       after the reset copies are released
    * - ``unit-align``
      - ``sl_link_align``
      - lock after two orbits with the sender's delay, rotation and cycle,
        refused lock, lost and extra strobes, one and two missing SYNC words,
-       LINK_RESET, single-lane realign, a change of ``A``, buffer upsets
+       LINK_RESET, single-lane realign, a change of ``A``, buffer upsets,
+       neighbours shaped like SYNC shifted by 1 to 31 bits at all 32
+       rotations
    * - ``unit-norm``
      - ``sl_unpack_norm``
      - every feature, energy and flag against the formulas, every ``k``,
@@ -49,11 +54,13 @@ Unit testbenches
      - ``sl_weight_store``
      - zero initialization, loader delivery of all 253 words, repair timing
        and dropping after a bank swap, port arbitration, scrubber
-       write-back and its cancellation, double errors in check and load
+       write-back and its cancellation, double errors in check and load,
+       window accesses waiting through a check, a load and a copy
    * - ``unit-frame``
      - ``sl_frame_builder``
      - requantization, L1, anomaly, CRC, empty frames, warm-up, the gap and
-       drop rules when ``L`` changes, delay-line upsets
+       drop rules when ``L`` changes, delay-line upsets, the three
+       point-of-use copies
    * - ``unit-slow``
      - ``sl_slow_ctrl``
      - I2C protocol and timing, every register's reset value and access,
@@ -63,7 +70,11 @@ Unit testbenches
 Top-level tests
 ---------------
 
-``make top-test`` runs these through ``sl_top``.
+``make top-test`` runs these through ``sl_top``. Every test except
+``model_self``, which draws nothing, runs on the seeds 1, 2 and 3
+(``TOP_SEEDS``), each run in its own process and ``TOP_JOBS`` at a time, the
+longest first. The encoder cases keep their accumulator dumps for
+``encoder-check`` from seed 1.
 
 .. list-table::
    :header-rows: 1
@@ -94,9 +105,37 @@ Top-level tests
      - use case 4: new weights and registers over I2C during traffic, applied
        at the next orbit boundary, no frame mixing two sets, shadow writes
        refused while pending
+   * - ``ring_commit``
+     - ring parity failures around three commits: in the slot that holds the
+       bank swap (before and after the swap), in the slot before it and in
+       the first frame of the new set, with the repair count after each
+   * - ``sram_scrub``
+     - single SRAM errors during traffic in a data bit and a check bit of the
+       active bank and a data bit of the shadow bank, each written back and
+       counted once, then read over the window
+   * - ``commit_sram``
+     - a double error in the shadow bank refusing a COMMIT with
+       ``COMMIT_SRAM``, a window read reporting ``DOUBLE``, the word
+       rewritten over the window and the set then committed
+   * - ``load_fail``
+     - a double error appearing between the check and the window,
+       ``LOAD_FAIL``, ``NOT_LOADED`` frames, shadow writes taken again and a
+       second commit of the rewritten set
+   * - ``reset_commit``
+     - a COMMIT and a window write as the first I2C transfer after
+       ``rst_n``, and a COMMIT landing next to the crossing after a
+       LINK_RESET
    * - ``case:<name>``
      - the encoder cases of ``dv/tests/cases``, latent codes bit-exact
        against the model
+
+The model predicts SRAM upsets from the specification's counting rule. It
+takes a single error to be written back by the scrubber within 160
+crossings, because the specification gives no scrub period, and tests read
+nothing of such a word in between. Where the specification leaves an outcome
+open, the harness builds one model for each outcome and keeps the closest.
+These outcomes are the loader slot that meets a double error and whether a
+repair read before a bank swap and delivered after it is dropped.
 
 Encoder checks
 --------------
@@ -105,9 +144,22 @@ Encoder checks
 case tests recorded from the RTL. onnxruntime runs the same integer weights
 through ``ConvInteger`` and ``MatMulInteger`` on features computed from the
 specification's formula, and every accumulator must match. The latent codes
-are also compared with a floating-point encoder. The cases are synthetic
-showers and noise from ``dv/py/train.py``, with the weights of a small
-autoencoder it trains in NumPy and two random weight sets.
+sent by the RTL must equal those requantized from the onnxruntime sums.
+
+The latent codes are also compared with a floating-point encoder. It runs
+the same network in float64 on ``x_c * 2^k / S`` (clamped at 255), with the
+same integer weights and biases. Each shift becomes a division by
+``2^shift``, ReLU and the clamps at 255 and 511 are kept, and only the
+latent code is rounded to nearest. In every case at least 99% of the codes
+must lie within 2 LSB of it. The same limit applies to the float network
+fed with the block's own 8-bit features, which separates the feature
+rounding from the rest of the arithmetic.
+
+The cases are synthetic showers and noise written by ``dv/py/train.py``.
+They carry the weights of a small autoencoder it trains in NumPy and four
+random weight sets. The shifts of every set are calibrated on 512 crossings
+of its own input kind, as the smallest that clamp no activation and no
+latent on them.
 
 Formal proofs
 -------------
@@ -123,12 +175,16 @@ Formal proofs
   of one copy of the cycle, sequence or run state flips in any cycle (never
   two cycles running). Because the phase register takes its next state from
   the voted value, a flip in one copy shows on that copy's output for one
-  cycle only, which is where the harness applies it.
+  cycle only, which is where the harness applies it. The property also
+  holds with any one copy of the strobe register flipped in any cycle.
+  Those copies reload every cycle, so the harness inverts one of them for
+  one cycle ahead of the vote, as the frame builder places it.
 
 Both harnesses (``dv/formal``) carry the same properties as concurrent
 assertions, and ``unit-prim`` runs them in Verilator under random upsets.
 Both proofs were checked against planted faults (a voter that follows one
-copy, an extra strobe cycle), which they reject.
+copy, an extra strobe cycle, a strobe vote that follows one copy), which
+they reject.
 
 Planted bugs
 ------------

@@ -9,6 +9,7 @@ module sl_frame_builder
     /* verilator lint_off SYNCASYNCNET */
     input  logic     [                  2:0]            rst_ni,
     /* verilator lint_on SYNCASYNCNET */
+    input  logic                                        rst_vote_ni,
     input  sl_acc_t                                     acc_i,
     input  sl_tick_t [                  2:0]            tick_i,
     // Only assertions read the active timing, which reaches the logic through out_seq.
@@ -26,7 +27,7 @@ module sl_frame_builder
     /* verilator lint_on UNUSEDSIGNAL */
     output logic     [CFG.num_out_links-1:0][LinkW-1:0] out_data_o,
     output logic                                        out_strobe_o,
-    output logic                                        pointuse_done_o,
+    output logic     [                  2:0]            pointuse_done_o,
     output sl_evt_t                                     evt_o
 );
 
@@ -87,7 +88,11 @@ module sl_frame_builder
   logic out_stamp_err;
   logic out_dropped;
   logic out_tmr_err;
+  logic [2:0] out_strobe_copies;
   logic pointuse_q;
+  logic [2:0] pointuse_d;
+  logic [2:0] pointuse_copies;
+  logic pointuse_mismatch;
   sl_evt_t evt_q;
 
   // VOTE INPUTS
@@ -230,6 +235,9 @@ module sl_frame_builder
   ) u_out (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
+      .rst_vote_ni(rst_vote_ni),
+      .run_i      (run),
+      .cyc_i      (cyc),
       .tick_i     (tick_i),
       .out_seq_i  (out_seq_i),
       .out_xrec_i (out_xrec_i),
@@ -239,7 +247,7 @@ module sl_frame_builder
       .single_i   (read_single),
       .double_i   (read_double),
       .frame_o    (out_frame),
-      .strobe_o   (out_strobe_o),
+      .strobe_o   (out_strobe_copies),
       .ecc_o      (out_ecc),
       .stamp_err_o(out_stamp_err),
       .dropped_o  (out_dropped),
@@ -248,22 +256,51 @@ module sl_frame_builder
 
   assign out_data_o = out_data_t'(out_frame);
 
-  // POINT OF USE AND EVENTS
-  always_ff @(posedge clk_i or negedge rst_ni[0]) begin
-    if (!rst_ni[0]) begin
-      pointuse_q <= 1'b0;
+  // The strobe copies disagree only after an upset, which sl_frame_out counts.
+  /* verilator lint_off PINCONNECTEMPTY */
+  sl_voter #(
+      .WIDTH(1)
+  ) u_strobe_vote (
+      .in_i      (out_strobe_copies),
+      .out_o     (out_strobe_o),
+      .mismatch_o()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // POINT OF USE
+  // Kept in three copies that the commit sequencer votes, because one upset
+  // flop could otherwise end a commit's pending state early.
+  always_comb begin
+    for (int k = 0; k < 3; k++) begin
+      pointuse_d[k] = tick_i[k].run && tick_i[k].cyc == CycWrite && switch_q == SwitchWritten;
+    end
+  end
+
+  sl_tmr_reg #(
+      .WIDTH(1)
+  ) u_pointuse (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .d_i       (pointuse_d),
+      .q_o       (pointuse_q),
+      .copies_o  (pointuse_copies),
+      .mismatch_o(pointuse_mismatch)
+  );
+
+  // EVENTS
+  always_ff @(posedge clk_i or negedge rst_vote_ni) begin
+    if (!rst_vote_ni) begin
       evt_q <= '0;
     end else begin
-      pointuse_q <= write_en && switch_q == SwitchWritten;
       evt_q <= '0;
-      evt_q[EvTmrFrame] <= switch_mismatch || active_mismatch || out_tmr_err;
+      evt_q[EvTmrFrame] <= switch_mismatch || active_mismatch || pointuse_mismatch || out_tmr_err;
       evt_q[EvDlineEcc] <= out_ecc;
       evt_q[EvStampMismatch] <= out_stamp_err;
       evt_q[EvDropped] <= out_dropped;
     end
   end
 
-  assign pointuse_done_o = pointuse_q;
+  assign pointuse_done_o = pointuse_copies;
   assign evt_o = evt_q;
 
   // ASSERTIONS

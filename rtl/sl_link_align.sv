@@ -9,6 +9,7 @@ module sl_link_align
     /* verilator lint_off SYNCASYNCNET */
     input  logic            [              2:0]                     rst_ni,
     /* verilator lint_on SYNCASYNCNET */
+    input  logic                                                    rst_vote_ni,
     input  logic            [CFG.num_links-1:0][         LinkW-1:0] link_data_i,
     input  logic            [CFG.num_links-1:0]                     link_valid_i,
     input  sl_tick_t        [              2:0]                     tick_i,
@@ -149,8 +150,8 @@ module sl_link_align
     evt_d[EvLockLoss]      = |lane_lock_loss;
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni[0]) begin
-    if (!rst_ni[0]) begin
+  always_ff @(posedge clk_i or negedge rst_vote_ni) begin
+    if (!rst_vote_ni) begin
       evt_q <= '0;
     end else begin
       evt_q <= evt_d;

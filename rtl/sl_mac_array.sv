@@ -9,6 +9,7 @@ module sl_mac_array
     // The assertions are disabled while any copy is in reset.
     input  logic       [2:0] rst_ni,
     /* verilator lint_on SYNCASYNCNET */
+    input  logic             rst_vote_ni,
     input  sl_feat_t         features_i,
     input  sl_tick_t   [2:0] tick_i,
     input  sl_slot_e   [2:0] slot_i,
@@ -327,8 +328,8 @@ module sl_mac_array
     fail_q <= any_fail;
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni[0]) begin
-    if (!rst_ni[0]) begin
+  always_ff @(posedge clk_i or negedge rst_vote_ni) begin
+    if (!rst_vote_ni) begin
       repair_q <= '0;
     end else begin
       repair_q.valid <= tick.run && any_fail;
@@ -399,8 +400,8 @@ module sl_mac_array
   // EVENTS
   logic tmr_evt_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni[0]) begin
-    if (!rst_ni[0]) begin
+  always_ff @(posedge clk_i or negedge rst_vote_ni) begin
+    if (!rst_vote_ni) begin
       tmr_evt_q <= 1'b0;
     end else begin
       tmr_evt_q <= cfg_mismatch || switch_mismatch;

@@ -13,6 +13,7 @@ module sl_slow_ctrl
     // The assertions sample the resets as their disable condition.
     input  logic            [              2:0] rst_ni,
     /* verilator lint_on SYNCASYNCNET */
+    input  logic                                rst_vote_ni,
     input  logic                                scl_i,
     input  logic                                sda_i,
     input  logic            [              2:0] i2c_addr_i,
@@ -67,7 +68,7 @@ module sl_slow_ctrl
       .RESET_VALUE(2'b11)
   ) u_sync (
       .clk_i (clk_i),
-      .rst_ni(rst_ni[0]),
+      .rst_ni(rst_vote_ni),
       .d_i   ({scl_i, sda_i}),
       .q_o   (pins)
   );
@@ -165,18 +166,25 @@ module sl_slow_ctrl
   );
 
   // OUTPUT FLOPS
+  always_ff @(posedge clk_i or negedge rst_vote_ni) begin
+    if (!rst_vote_ni) begin
+      tmr_evt_q <= 1'b0;
+      sda_oe_q  <= 1'b0;
+    end else begin
+      tmr_evt_q <= armed_q[2] && |mismatch;
+      sda_oe_q  <= pull;
+    end
+  end
+
+  // ARMING CHAIN
   // The copies leave reset up to a cycle apart and may differ until all of
-  // them have loaded once. The arming chain passes through a flop of every
-  // reset, so mismatches count only after the last release.
+  // them have loaded once. The chain passes through a flop of every reset,
+  // so mismatches count only after the last release.
   always_ff @(posedge clk_i or negedge rst_ni[0]) begin
     if (!rst_ni[0]) begin
       armed_q[0] <= 1'b0;
-      tmr_evt_q  <= 1'b0;
-      sda_oe_q   <= 1'b0;
     end else begin
       armed_q[0] <= 1'b1;
-      tmr_evt_q  <= armed_q[2] && |mismatch;
-      sda_oe_q   <= pull;
     end
   end
 

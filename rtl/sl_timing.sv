@@ -14,7 +14,7 @@ module sl_timing
     input  sl_tcfg_t                                       tcfg_shadow_i,
     input  logic          [       2:0]                     commit_req_i,
     input  sl_store_sts_t                                  store_sts_i,
-    input  logic                                           pointuse_done_i,
+    input  logic          [       2:0]                     pointuse_done_i,
     output sl_tick_t      [       2:0]                     tick_o,
     output sl_tcfg_t      [       2:0]                     tcfg_o,
     output logic          [       2:0][          SeqW-1:0] rd_seq_o,

@@ -26,11 +26,13 @@ module sl_top
   /* verilator lint_off SYNCASYNCNET */
   logic [2:0] rst_sync_n;
   /* verilator lint_on SYNCASYNCNET */
+  logic rst_vote_n;  // majority of rst_sync_n, for flops kept in one copy
 
   sl_rst_gen u_rst_gen (
-      .clk_i (clk),
-      .rst_ni(rst_n),
-      .rst_no(rst_sync_n)
+      .clk_i      (clk),
+      .rst_ni     (rst_n),
+      .rst_no     (rst_sync_n),
+      .rst_vote_no(rst_vote_n)
   );
 
   // INTER-UNIT SIGNALS
@@ -55,7 +57,7 @@ module sl_top
   logic loaded;
   logic set_id;
   logic running;
-  logic pointuse_done;
+  logic [2:0] pointuse_done;
   logic [BxW-1:0] bx;
   logic [OrbitW-1:0] orbit;
   sl_store_cmd_t store_cmd;
@@ -123,6 +125,7 @@ module sl_top
   ) u_align (
       .clk_i         (clk),
       .rst_ni        (rst_sync_n),
+      .rst_vote_ni   (rst_vote_n),
       .link_data_i   (link_data),
       .link_valid_i  (link_valid),
       .tick_i        (tick),
@@ -158,6 +161,7 @@ module sl_top
   ) u_mac (
       .clk_i       (clk),
       .rst_ni      (rst_sync_n),
+      .rst_vote_ni (rst_vote_n),
       .features_i  (features),
       .tick_i      (tick),
       .slot_i      (slot),
@@ -177,6 +181,7 @@ module sl_top
   ) u_store (
       .clk_i      (clk),
       .rst_ni     (rst_sync_n),
+      .rst_vote_ni(rst_vote_n),
       .tick_i     (tick),
       .repair_i   (repair),
       .store_cmd_i(store_cmd),
@@ -193,6 +198,7 @@ module sl_top
   ) u_frame (
       .clk_i          (clk),
       .rst_ni         (rst_sync_n),
+      .rst_vote_ni    (rst_vote_n),
       .acc_i          (acc),
       .tick_i         (tick),
       .tcfg_i         (tcfg),
@@ -218,6 +224,7 @@ module sl_top
   ) u_slow (
       .clk_i         (clk),
       .rst_ni        (rst_sync_n),
+      .rst_vote_ni   (rst_vote_n),
       .scl_i         (scl_i),
       .sda_i         (sda_i),
       .i2c_addr_i    (i2c_addr),

@@ -11,6 +11,7 @@ module sl_weight_store
     // The submodule assertions use the resets as their disable condition.
     input  logic          [2:0] rst_ni,
     /* verilator lint_on SYNCASYNCNET */
+    input  logic                rst_vote_ni,
     input  sl_tick_t      [2:0] tick_i,
     input  sl_repair_t          repair_i,
     input  sl_store_cmd_t       store_cmd_i,
@@ -219,6 +220,7 @@ module sl_weight_store
   logic [CodeW-1:0] eng_wdata;
   logic eng_mismatch;
   logic load_live;
+  logic eng_idle;
   logic load_in_flight;
   logic grant_engine;
 
@@ -247,6 +249,7 @@ module sl_weight_store
       .last_o            (eng_last),
       .wdata_o           (eng_wdata),
       .load_live_o       (load_live),
+      .idle_o            (eng_idle),
       .init_done_o       (init_done),
       .init_done_copies_o(store_sts_o.init_done),
       .check_done_o      (store_sts_o.check_done),
@@ -264,6 +267,7 @@ module sl_weight_store
   win_state_e win_d;
   logic [$bits(win_state_e)-1:0] win_raw;
   logic win_mismatch;
+  logic win_open;
   logic win_refuse;
   logic win_req;
   logic grant_window;
@@ -271,14 +275,18 @@ module sl_weight_store
   logic [CodeW-1:0] win_word;
   win_rsp_t rsp_q;
 
+  // A window access waits while the store initializes, checks, loads or
+  // copies. It then never meets a half-copied bank, and a write is refused
+  // by the bank roles of the cycle in which it is served.
+  assign win_open = eng_idle && !check && !swap;
   assign win_refuse = wreq_i.write && (wreq_i.addr[BankAw] == active_q);
-  assign win_req = (win_q == WinIdle) && wreq_i.valid && init_done && !win_refuse;
+  assign win_req = (win_q == WinIdle) && wreq_i.valid && win_open && !win_refuse;
 
   always_comb begin
     win_d = win_q;
     unique case (win_q)
       WinIdle: begin
-        if (wreq_i.valid && init_done && win_refuse) begin
+        if (wreq_i.valid && win_open && win_refuse) begin
           win_d = WinDone;
         end else if (grant_window) begin
           win_d = WinBusy;
@@ -323,7 +331,7 @@ module sl_weight_store
   end
 
   always_ff @(posedge clk_i) begin
-    if (win_q == WinIdle && wreq_i.valid && init_done && win_refuse) begin
+    if (win_q == WinIdle && wreq_i.valid && win_open && win_refuse) begin
       rsp_q <= '{refused: 1'b1, single_err: 1'b0, double_err: 1'b0, rdata: '0};
     end else if (result_q.op == StoreOpWinRead) begin
       rsp_q <= '{
@@ -582,8 +590,8 @@ module sl_weight_store
     evt_d[EvRingRepair] = repair_delivered;
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni[0]) begin
-    if (!rst_ni[0]) begin
+  always_ff @(posedge clk_i or negedge rst_vote_ni) begin
+    if (!rst_vote_ni) begin
       evt_q <= '0;
       released_q <= '0;
     end else begin
@@ -610,6 +618,9 @@ module sl_weight_store
   a_repair_group :
   assert property (@(posedge clk_i) disable iff (rst_ni != 3'b111)
     repair_i.valid && phase.run |-> repair_i.group < GroupW'(Groups));
+  a_window_open :
+  assert property (@(posedge clk_i) disable iff (rst_ni != 3'b111)
+    grant_window |-> init_done && !load_live);
   a_no_active_write :
   assert property (@(posedge clk_i) disable iff (rst_ni != 3'b111)
     grant_window && wreq_i.write |-> wreq_i.addr[BankAw] != active_q);

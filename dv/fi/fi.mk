@@ -8,13 +8,14 @@ FI_SEED ?= 1
 FI_JOBS ?= 4
 FI_CI_FLIPS ?= 4000
 FI_FULL_FLIPS ?= 20000
+FI_RESET_FLIPS ?= 1000
 FI_ARGS ?=
 FI_SOURCES := $(abspath dv/fi/sl_fi.cpp dv/top/sl_harness.cpp dv/model/sl_model.cpp)
 FI_SIM_F := $(if $(shell grep -s macros/sim.f rtl/sl.f),,-f rtl/macros/sim.f)
 VL_FI_COMMON := --no-assert --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style
 VL_FI_FLAGS := --cc --exe --build -O2 -j 2 $(VL_FI_COMMON) --public-flat-rw --savable
 
-.PHONY: fi-build fi-ci fi-full
+.PHONY: fi-build fi-ci fi-full fi-reset
 
 # The flop list comes from the elaborated tree, so it follows the RTL.
 fi-build:
@@ -49,8 +50,21 @@ define fi_run
 		status=$$?; cat $(FI_BUILD)/$(1).txt; exit $$status
 endef
 
+# Flips aimed at the six reset-synchronizer flops, from four crossings
+# before the first slot (rst_n still low) to the end of the setup. The first
+# 528 flips cover every bit in every cycle of the first eight crossings.
+define fi_reset_run
+	$(call fi_stimulus,reset,reset,$(FI_RESET_FLIPS),600)
+	@python3 dv/fi/summary.py $(FI_JOBS) reset:$(FI_RESET_FLIPS):$(FI_BUILD)/reset_reset.log \
+		> $(FI_BUILD)/reset.txt; status=$$?; cat $(FI_BUILD)/reset.txt; exit $$status
+endef
+
 fi-ci: fi-build
 	$(call fi_run,ci,$(FI_CI_FLIPS),600)
+	$(call fi_reset_run)
+
+fi-reset: fi-build
+	$(call fi_reset_run)
 
 fi-full: fi-build
 	$(call fi_run,full,$(FI_FULL_FLIPS),3600)

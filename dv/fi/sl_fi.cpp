@@ -41,8 +41,14 @@ struct Options {
   int extend = 128;      // further crossings allowed for the state to recover
   int jobs = 1;
   bool list = false;
-  std::string stimulus = "idle";  // or "commit"
+  std::string stimulus = "idle";  // or "commit" or "reset"
 };
+
+// The reset stimulus opens its span this many crossings before the first
+// slot, while rst_n is still low, and flips every synchronizer bit in every
+// cycle of its first kReleaseCrossings crossings.
+constexpr int kResetLead = 4;
+constexpr int kReleaseCrossings = 8;
 
 // STIMULUS
 struct Plan {
@@ -127,6 +133,10 @@ bool build_plan(const Options& options, Plan* plan) {
   plan->start = seg.op_done(clear) + 16;
 
   plan->span = options.span;
+  if (options.stimulus == "reset") {
+    plan->span = plan->start + kResetLead;
+    plan->start = -kResetLead;
+  }
   seg.stim.crossings = plan->start + plan->span + tail_crossings(options);
   orbit_starts(seg, std::max(steady, landed + 41), orbit_len);
   return true;
@@ -701,6 +711,27 @@ struct Campaign {
   int64_t load_first = -1;  // campaign cycles of the reload, window to loader done
   int64_t load_end = -1;
   int copy_bank = -1;
+  std::vector<std::pair<size_t, int64_t>> sync_bits;  // reset stimulus: flop and bit of every synchronizer bit
+
+  // Backdoor weight loads inside the replayed cycles, by campaign cycle
+  std::map<int64_t, std::vector<const BackdoorWrite*>> backdoor;
+  uint64_t* sram_data[2] = {nullptr, nullptr};
+  uint8_t* sram_check = nullptr;
+
+  // The harness writes backdoor loads straight into the SRAM arrays, so a
+  // replay that passes one must write it again.
+  void replay_backdoor(int64_t cycle) {
+    auto at = backdoor.find(cycle);
+    if (at == backdoor.end()) return;
+    for (const BackdoorWrite* write : at->second) {
+      for (const auto& word : write->words) {
+        sram_data[write->bank][word.first] = word.second;
+        sram_check[write->bank * 256 + word.first] = secded72_check_byte(secded72_encode(word.second));
+      }
+    }
+  }
+
+  int64_t release_cycles() const { return int64_t(kReleaseCrossings) * kSlotCycles; }
 
   // An SRAM flip from one sweep before the commit to its end
   bool delays_scrub(int64_t cycle) const {
@@ -721,9 +752,23 @@ struct Campaign {
   // go to one of its target areas, which hold few bits for a short time.
   Injection draw(int index) const {
     uint64_t stream = options.stimulus == "idle" ? 0 : 0xC0117ull << 32;
+    if (options.stimulus == "reset") stream = 0x5E5E7ull << 32;
     Random random(mix(options.seed * 1000003ull + uint64_t(index) + stream));
     Injection injection;
     injection.index = index;
+
+    // Reset stimulus: every synchronizer bit in every cycle of the release
+    // window, in that order, then random bits and cycles after it
+    if (!sync_bits.empty()) {
+      const int64_t bits = static_cast<int64_t>(sync_bits.size());
+      const int64_t window = release_cycles();
+      const int64_t pick = index < bits * window ? index % bits : int64_t(random.next() % uint64_t(bits));
+      injection.flop = sync_bits[size_t(pick)].first;
+      injection.bit = sync_bits[size_t(pick)].second;
+      injection.cycle = index < bits * window ? index / bits
+                                              : window + int64_t(random.next() % uint64_t(span_cycles - window));
+      return injection;
+    }
     if (!areas.empty() && random.next() % 2) {
       const Area& area = areas[random.next() % areas.size()];
       uint64_t bit = random.next() % area.bits;
@@ -829,6 +874,7 @@ struct Campaign {
       const int c = static_cast<int>(cycle % kSlotCycles);
       const uint8_t expected_out = golden.outputs[cycle];
       apply_inputs(*top, golden.inputs[cycle], expected_out & 2);
+      replay_backdoor(cycle);
 
       // Outputs of the previous edge
       bool strobe = top->out_strobe;
@@ -874,12 +920,12 @@ int main(int argc, char** argv) {
     }
   }
 
-  if (options.stimulus != "idle" && options.stimulus != "commit") {
+  if (options.stimulus != "idle" && options.stimulus != "commit" && options.stimulus != "reset") {
     std::printf("unknown stimulus %s\n", options.stimulus.c_str());
     return 2;
   }
   Plan plan;
-  bool planned = options.stimulus == "idle" ? build_plan(options, &plan) : build_commit_plan(options, &plan);
+  bool planned = options.stimulus == "commit" ? build_commit_plan(options, &plan) : build_plan(options, &plan);
   if (!planned) {
     std::printf("FAIL the %s stimulus plan could not be built\n", options.stimulus.c_str());
     return 1;
@@ -967,6 +1013,44 @@ int main(int argc, char** argv) {
   // FLOP CLASSES
   const FlopTable& table = campaign.table;
   campaign.areas = target_areas(plan);
+  for (const BackdoorWrite& write : plan.segment.stim.backdoor) {
+    // Same cycle as the harness: cycle 3 of the crossing, counted from the first slot
+    int64_t cycle = int64_t(write.crossing) * kSlotCycles + 3 - origin;
+    if (cycle >= 0) campaign.backdoor[cycle].push_back(&write);
+  }
+  for (const Flop& flop : table.flops) {
+    for (int b = 0; b < 2; b++) {
+      if (flop.name == "sl_top.u_store.u_sram.g_bank[" + std::to_string(b) + "].u_data.mem")
+        campaign.sram_data[b] = reinterpret_cast<uint64_t*>(flop.data);
+    }
+    if (flop.name == "sl_top.u_store.u_sram.u_check.mem") campaign.sram_check = flop.data;
+  }
+  if (!campaign.backdoor.empty() && (!campaign.sram_data[0] || !campaign.sram_data[1] || !campaign.sram_check)) {
+    std::printf("FAIL the SRAM arrays for the backdoor loads are not in the flop list\n");
+    return 1;
+  }
+  if (options.stimulus == "reset") {
+    for (size_t f : table.injectable) {
+      const Flop& flop = table.flops[f];
+      if (flop.group != "reset synchronizers") continue;
+      for (int64_t bit = 0; bit < int64_t(flop.bits) * flop.elements; bit++) campaign.sync_bits.push_back({f, bit});
+    }
+    const int64_t window = campaign.release_cycles();
+    if (campaign.sync_bits.size() != 6 || window >= campaign.span_cycles) {
+      std::printf("FAIL the reset stimulus needs 6 synchronizer bits and a release window inside the span (%zu bits)\n",
+                  campaign.sync_bits.size());
+      return 1;
+    }
+    if (options.flips < int64_t(campaign.sync_bits.size()) * window) {
+      std::printf("FAIL %d flips do not cover the %" PRId64 " synchronizer bits and cycles of the release window\n",
+                  options.flips, int64_t(campaign.sync_bits.size()) * window);
+      return 1;
+    }
+    campaign.areas.push_back({"reset synchronizers, release", {"sl_top.u_rst_gen."}, {{origin, origin + window}}});
+    campaign.areas.push_back({"reset synchronizers, running",
+                              {"sl_top.u_rst_gen."},
+                              {{origin + window, origin + campaign.span_cycles}}});
+  }
   for (Area& area : campaign.areas) {
     for (size_t f : table.injectable) {
       for (const std::string& scope : area.scopes) {

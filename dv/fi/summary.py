@@ -84,7 +84,7 @@ def main():
         print(f"{group:40} {f:7} {m:7} {frames:7} {lat:7} {counted:8} {shared:7}")
 
     if areas:
-        print("Commit stimulus targets:")
+        print("Targets:")
         print(f"  {'area':44} {'flips':>7} {'misses':>7} {'frames':>7}")
         for label in sorted(areas):
             f, m, frames = areas[label]

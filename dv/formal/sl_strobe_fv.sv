@@ -1,4 +1,4 @@
-// Proof harness: the output strobe fires exactly once every 11 cycles under single tick-copy upsets.
+// Proof harness: the output strobe keeps its spacing under single upsets.
 module sl_strobe_fv
   import sl_pkg::*;
 (
@@ -10,6 +10,7 @@ module sl_strobe_fv
     input logic [AlignW-1:0] align_i,
     input logic [1:0] victim_i,
     input sl_tick_t flip_i,
+    input logic [1:0] strobe_victim_i,
     input logic [2:0][SeqW-1:0] out_seq_i,
     input sl_xrec_t out_xrec_i,
     input logic [2:0] out_warm_i,
@@ -22,6 +23,11 @@ module sl_strobe_fv
   sl_tick_t [2:0] tick_seen;
   logic upset;
   logic upset_q;
+  logic [2:0][CycleW:0] phase_copies;
+  logic run;
+  logic [CycleW-1:0] cyc;
+  logic [2:0] strobe_copies;
+  logic [2:0] strobe_seen;
   logic strobe;
   logic [3:0] since_q;
   logic seen_q;
@@ -66,10 +72,29 @@ module sl_strobe_fv
     assign tick_seen[k] = (upset && victim_i == 2'(k)) ? tick[k] ^ flip_i : tick[k];
   end
 
+  // TICK VOTE
+  // As in the frame builder, which hands the voted phase to the output stage.
+  always_comb begin
+    for (int k = 0; k < 3; k++) begin
+      phase_copies[k] = {tick_seen[k].run, tick_seen[k].cyc};
+    end
+  end
+
+  sl_voter #(
+      .WIDTH(CycleW + 1)
+  ) u_tick_vote (
+      .in_i      (phase_copies),
+      .out_o     ({run, cyc}),
+      .mismatch_o()
+  );
+
   // OUTPUT STAGE
   sl_frame_out u_out (
       .clk_i      (clk_i),
       .rst_ni     ({3{rst_ni}}),
+      .rst_vote_ni(rst_ni),
+      .run_i      (run),
+      .cyc_i      (cyc),
       .tick_i     (tick_seen),
       .out_seq_i  (out_seq_i),
       .out_xrec_i (out_xrec_i),
@@ -79,11 +104,28 @@ module sl_strobe_fv
       .single_i   (single_i),
       .double_i   (double_i),
       .frame_o    (),
-      .strobe_o   (strobe),
+      .strobe_o   (strobe_copies),
       .ecc_o      (),
       .stamp_err_o(),
       .dropped_o  (),
       .tmr_err_o  ()
+  );
+
+  // STROBE REGISTER UPSETS
+  // Every copy of the strobe register loads in every cycle, so a flip of one
+  // copy is wrong at its output until the next edge and nowhere else. Any
+  // one copy may be flipped in any cycle, also in cycles running.
+  for (genvar k = 0; k < 3; k++) begin : g_strobe_upset
+    assign strobe_seen[k] = strobe_copies[k] ^ (strobe_victim_i == 2'(k));
+  end
+
+  // As in the frame builder, which votes the copies at the port.
+  sl_voter #(
+      .WIDTH(1)
+  ) u_strobe_vote (
+      .in_i      (strobe_seen),
+      .out_o     (strobe),
+      .mismatch_o()
   );
   /* verilator lint_on PINCONNECTEMPTY */
 

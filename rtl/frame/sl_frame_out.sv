@@ -5,36 +5,36 @@ module sl_frame_out
     parameter sl_cfg_t CFG = SL_CFG,
     localparam int unsigned AddrW = $clog2(CFG.hist_depth)
 ) (
-    input  logic                                  clk_i,
+    input  logic                                   clk_i,
     // Assertions sample the resets to stay quiet while any copy is held.
     /* verilator lint_off SYNCASYNCNET */
-    input  logic            [      2:0]           rst_ni,
+    input  logic            [       2:0]           rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    input  sl_tick_t        [      2:0]           tick_i,
-    input  logic            [      2:0][SeqW-1:0] out_seq_i,
+    input  logic                                   rst_vote_ni,
+    input  logic                                   run_i,
+    input  logic            [CycleW-1:0]           cyc_i,
+    input  sl_tick_t        [       2:0]           tick_i,
+    input  logic            [       2:0][SeqW-1:0] out_seq_i,
     // Only the BX of the record is sent.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  sl_xrec_t                              out_xrec_i,
+    input  sl_xrec_t                               out_xrec_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic            [      2:0]           out_warm_i,
-    output logic            [AddrW-1:0]           raddr_o,
-    input  sl_dline_entry_t                       entry_i,
-    input  logic                                  single_i,
-    input  logic                                  double_i,
-    output sl_frame_t                             frame_o,
-    output logic                                  strobe_o,
-    output logic                                  ecc_o,
-    output logic                                  stamp_err_o,
-    output logic                                  dropped_o,
-    output logic                                  tmr_err_o
+    input  logic            [       2:0]           out_warm_i,
+    output logic            [ AddrW-1:0]           raddr_o,
+    input  sl_dline_entry_t                        entry_i,
+    input  logic                                   single_i,
+    input  logic                                   double_i,
+    output sl_frame_t                              frame_o,
+    output logic            [       2:0]           strobe_o,
+    output logic                                   ecc_o,
+    output logic                                   stamp_err_o,
+    output logic                                   dropped_o,
+    output logic                                   tmr_err_o
 );
 
   localparam logic [CycleW-1:0] CycCheck = CycleW'(CFG.slot_cycles - 1);
   localparam logic [StatusW-1:0] StampStatus = StatusW'((1 << StEmpty) | (1 << StStamp));
 
-  logic [2:0][CycleW:0] phase_copies;
-  logic run;
-  logic [CycleW-1:0] cyc;
   logic [SeqW-1:0] out_seq;
   logic out_warm;
   logic [SeqW-1:0] last_sent;
@@ -42,7 +42,6 @@ module sl_frame_out
   // Input copies are checked where they are made, and only the voted value of
   // an own register is read.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic tick_mismatch;
   logic seq_mismatch;
   logic warm_mismatch;
   logic [2:0][SeqW-1:0] last_sent_copies;
@@ -57,23 +56,11 @@ module sl_frame_out
   logic use_entry;
   logic send;
   sl_frame_t frame_q;
-  logic strobe_q;
+  logic strobe;
+  logic strobe_mismatch;
+  logic last_sent_mismatch;
 
   // VOTE INPUTS
-  always_comb begin
-    for (int k = 0; k < 3; k++) begin
-      phase_copies[k] = {tick_i[k].run, tick_i[k].cyc};
-    end
-  end
-
-  sl_voter #(
-      .WIDTH(CycleW + 1)
-  ) u_tick_vote (
-      .in_i      (phase_copies),
-      .out_o     ({run, cyc}),
-      .mismatch_o(tick_mismatch)
-  );
-
   sl_voter #(
       .WIDTH(SeqW)
   ) u_seq_vote (
@@ -117,7 +104,7 @@ module sl_frame_out
       .d_i       (last_sent_d),
       .q_o       (last_sent),
       .copies_o  (last_sent_copies),
-      .mismatch_o(tmr_err_o)
+      .mismatch_o(last_sent_mismatch)
   );
 
   // STAMP FRAME
@@ -147,15 +134,14 @@ module sl_frame_out
   assign later = seq_step != '0 && !seq_step[SeqW-1];
   assign use_entry = !out_warm && later;
   assign entry_ok = entry_i.valid && entry_i.stamp == out_seq[SeqW-1-:StampW] && !double_i;
-  assign send = run && cyc == CycCheck;
+  assign send = run_i && cyc_i == CycCheck;
 
   // OUTPUT REGISTER
-  always_ff @(posedge clk_i or negedge rst_ni[0]) begin
-    if (!rst_ni[0]) begin
-      frame_q  <= '0;
-      strobe_q <= 1'b0;
+  // A flip here spoils one frame at most, so the frame register stays single.
+  always_ff @(posedge clk_i or negedge rst_vote_ni) begin
+    if (!rst_vote_ni) begin
+      frame_q <= '0;
     end else begin
-      strobe_q <= send;
       if (send) begin
         if (use_entry && entry_ok) begin
           frame_q <= entry_i.frame;
@@ -167,7 +153,21 @@ module sl_frame_out
   end
 
   assign frame_o = frame_q;
-  assign strobe_o = strobe_q;
+
+  // OUTPUT STROBE
+  // The copies leave unvoted and are voted at the port.
+  sl_tmr_reg #(
+      .WIDTH(1)
+  ) u_strobe (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .d_i       ({3{send}}),
+      .q_o       (strobe),
+      .copies_o  (strobe_o),
+      .mismatch_o(strobe_mismatch)
+  );
+
+  assign tmr_err_o = last_sent_mismatch || strobe_mismatch;
 
   // EVENTS
   assign ecc_o = send && use_entry && single_i;
@@ -183,10 +183,10 @@ module sl_frame_out
   assign in_reset = rst_ni != 3'b111;
 
   a_strobe_cycle :
-  assert property (@(posedge clk_i) disable iff (in_reset) strobe_q |-> cyc == CycOut);
+  assert property (@(posedge clk_i) disable iff (in_reset) strobe |-> cyc_i == CycOut);
   a_strobe_period :
   assert property (@(posedge clk_i) disable iff (in_reset)
-    strobe_q && run |-> ##1 !strobe_q [* QuietCycles] ##1 strobe_q);
+    strobe && run_i |-> ##1 !strobe [* QuietCycles] ##1 strobe);
   a_warm_stable :
   assert property (@(posedge clk_i) disable iff (in_reset) send |-> out_warm == $past(out_warm));
 `endif

@@ -26,6 +26,7 @@ module sl_weight_loader
     output logic                      last_o,
     output logic         [ CodeW-1:0] wdata_o,
     output logic                      load_live_o,
+    output logic                      idle_o,
     output logic                      init_done_o,
     output logic         [       2:0] init_done_copies_o,
     output logic         [       2:0] check_done_o,
@@ -252,6 +253,7 @@ module sl_weight_loader
 
   // STATUS
   assign load_live_o = eng_q.state inside {EngLoadWait, EngLoad};
+  assign idle_o = eng_q.state == EngIdle;
   assign init_done_o = eng_q.state != EngInit;
 
   for (genvar k = 0; k < 3; k++) begin : g_status

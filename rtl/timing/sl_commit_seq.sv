@@ -7,11 +7,11 @@ module sl_commit_seq
     input  logic                       clk_i,
     input  logic          [       2:0] rst_ni,
     input  logic          [       2:0] commit_req_i,
-    // The bank select and init status are read by slow control only.
+    // The bank select is read by slow control only.
     /* verilator lint_off UNUSEDSIGNAL */
     input  sl_store_sts_t              store_sts_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                       pointuse_done_i,
+    input  logic          [       2:0] pointuse_done_i,
     input  sl_tcfg_t                   tcfg_shadow_i,
     input  logic          [CycleW-1:0] cyc_i,
     input  logic                       boundary_i,       // last cycle of a running crossing
@@ -39,11 +39,12 @@ module sl_commit_seq
 
   typedef struct packed {
     sl_commit_e        state;
+    logic              check_started;
     logic              load_seen;
     logic              copy_seen;
     logic              point_seen;
-    logic              switched;    // timing configuration switched in this commit
-    logic [AlignW-1:0] since;       // crossings since the switch, saturating
+    logic              switched;       // timing configuration switched in this commit
+    logic [AlignW-1:0] since;          // crossings since the switch, saturating
     logic              loaded;
     logic              set_id;
     sl_slot_e          slot;
@@ -74,11 +75,13 @@ module sl_commit_seq
   logic pulse_mismatch;
 
   logic request;
+  logic init_done;
   logic check_done;
   logic check_fail;
   logic load_done;
   logic load_fail;
   logic copy_done;
+  logic pointuse_done;
   logic [BxW-1:0] window_bx;
   logic window_start;
   logic tcfg_switch;
@@ -88,11 +91,13 @@ module sl_commit_seq
 
   // VOTED INPUTS
   assign request = majority(commit_req_i);
+  assign init_done = majority(store_sts_i.init_done);
   assign check_done = majority(store_sts_i.check_done);
   assign check_fail = majority(store_sts_i.check_fail);
   assign load_done = majority(store_sts_i.load_done);
   assign load_fail = majority(store_sts_i.load_fail);
   assign copy_done = majority(store_sts_i.copy_done);
+  assign pointuse_done = majority(pointuse_done_i);
 
   // WINDOW AND SWITCH CONDITIONS
   assign window_bx = tcfg_q.orbit_len - BxW'(CFG.reload_window) + BxW'(tcfg_q.align);
@@ -126,15 +131,21 @@ module sl_commit_seq
       CommitIdle: begin
         if (request) begin
           commit_d.state = CommitCheck;
+          commit_d.check_started = init_done;
           commit_d.load_seen = 1'b0;
           commit_d.copy_seen = 1'b0;
           commit_d.point_seen = 1'b0;
           commit_d.switched = 1'b0;
-          pulse_d.check = 1'b1;
+          pulse_d.check = init_done;
         end
       end
       CommitCheck: begin
-        if (check_fail) begin
+        // A commit taken during the SRAM initialization is held here, because
+        // the store ignores a check until its zero words are written.
+        if (!commit_q.check_started) begin
+          commit_d.check_started = init_done;
+          pulse_d.check = init_done;
+        end else if (check_fail) begin
           commit_d.state = CommitIdle;
           pulse_d.err[0] = 1'b1;
         end else if (check_done) begin
@@ -168,7 +179,7 @@ module sl_commit_seq
         end
       end
       CommitCopy: begin
-        if ((commit_q.copy_seen || copy_done) && (commit_q.point_seen || pointuse_done_i)) begin
+        if ((commit_q.copy_seen || copy_done) && (commit_q.point_seen || pointuse_done)) begin
           commit_d.state = CommitIdle;
         end
       end
@@ -182,7 +193,7 @@ module sl_commit_seq
     if (copy_done && commit_q.state inside {CommitLoad, CommitSwitch, CommitCopy}) begin
       commit_d.copy_seen = 1'b1;
     end
-    if (pointuse_done_i && commit_q.state inside {CommitSwitch, CommitCopy}) begin
+    if (pointuse_done && commit_q.state inside {CommitSwitch, CommitCopy}) begin
       commit_d.point_seen = 1'b1;
     end
 
@@ -283,6 +294,10 @@ module sl_commit_seq
   a_check_pulse :
   assert property (@(posedge clk_i) disable iff (rst_ni != 3'b111)
     pulse_q.check |-> commit_q.state == CommitCheck);
+  a_check_after_init :
+  assert property (@(posedge clk_i) disable iff (rst_ni != 3'b111) pulse_q.check |-> $past(
+      init_done
+  ));
   a_switch_after_tcfg :
   assert property (@(posedge clk_i) disable iff (rst_ni != 3'b111)
     commit_q.state == CommitSwitch |-> commit_q.switched && commit_q.load_seen);

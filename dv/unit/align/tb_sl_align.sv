@@ -9,11 +9,14 @@ module tb_sl_align;
   localparam int Orbit = 64;
   localparam int ExtraPhase = 6;  // cycles from the locked strobe to an extra pulse
   localparam int Copies = 3;
+  localparam logic [31:0] Sync = 32'h25C3_1E5B;
+  localparam int ShiftLocks = 16;  // locks per rotation in the adversarial run
 
   // CLOCK AND RESET
   logic clk = 1'b0;
   logic rst_n = 1'b1;
   logic [2:0] rst_sync;
+  logic rst_vote;
 
   // Power-on reset, asserted before the first edge
   initial #0.2 rst_n = 1'b0;
@@ -21,9 +24,10 @@ module tb_sl_align;
   always #1 clk = ~clk;
 
   sl_rst_gen u_rst_gen (
-      .clk_i (clk),
-      .rst_ni(rst_n),
-      .rst_no(rst_sync)
+      .clk_i      (clk),
+      .rst_ni     (rst_n),
+      .rst_no     (rst_sync),
+      .rst_vote_no(rst_vote)
   );
 
   // DUT
@@ -44,6 +48,7 @@ module tb_sl_align;
   sl_link_align u_dut (
       .clk_i         (clk),
       .rst_ni        (rst_sync),
+      .rst_vote_ni   (rst_vote),
       .link_data_i   (link_data),
       .link_valid_i  (link_valid),
       .tick_i        (tick),
@@ -115,10 +120,10 @@ module tb_sl_align;
       return sent_instead[key(lane, s)];
     end
     if (is_sync(s) && !sync_dropped.exists(key(lane, s))) begin
-      return SyncWord;
+      return Sync;
     end
     word = mix(lane, s, epoch);
-    if (word == '0 || word == SyncWord) begin
+    if (word == '0 || word == Sync) begin
       word = 32'h0000_0F0F;
     end
     return word;
@@ -458,7 +463,7 @@ module tb_sl_align;
           hit = 0;
           hit_rot = 0;
           for (int r = 31; r >= 0; r--) begin
-            if (m_pend_window[l][r+:32] == SyncWord) begin
+            if (m_pend_window[l][r+:32] == Sync) begin
               hit = 1;
               hit_rot = r;
             end
@@ -477,7 +482,7 @@ module tb_sl_align;
               mb_word[l][addr] = rotated;
               mb_flips[l][addr] = 0;
               if (hist[st.delay]) begin
-                if (rotated == SyncWord) begin
+                if (rotated == Sync) begin
                   nx.sync_miss = 0;
                 end else if (st.sync_miss) begin
                   nx.locked = 0;
@@ -632,6 +637,48 @@ module tb_sl_align;
     end
   endtask
 
+  // Neighbours of SYNC whose k bits next to it are those of a copy of SYNC
+  // shifted by k. Their other bits are inverted, because carrying on the copy
+  // would put 31 bits of SYNC inside one data word.
+  function automatic logic [31:0] word_before(input int k);
+    logic [31:0] rotated;
+    logic [31:0] border;
+    rotated = (Sync >> k) | (Sync << (32 - k));
+    border  = ~(32'hFFFF_FFFF >> k);
+    return (rotated & border) | (~rotated & ~border);
+  endfunction
+
+  function automatic logic [31:0] word_after(input int k);
+    logic [31:0] rotated;
+    logic [31:0] border;
+    rotated = (Sync << k) | (Sync >> (32 - k));
+    border  = ~(32'hFFFF_FFFF << k);
+    return (rotated & border) | (~rotated & ~border);
+  endfunction
+
+  // The data words on either side of a SYNC crossing hold no SYNC of their
+  // own. Copies that overlap the real SYNC are left to the lane to reject.
+  function automatic bit lone_sync(input int l, input int s);
+    logic [159:0] stream;
+    for (int i = 0; i < 5; i++) stream[32*i+:32] = sender_word(l, s - 2 + i);
+    for (int offset = 0; offset <= 32; offset++) begin
+      if (stream[offset+:32] == Sync || stream[offset+96+:32] == Sync) return 0;
+    end
+    return stream[64+:32] == Sync;
+  endfunction
+
+  // Rotation of lane l in lock i of the adversarial run
+  function automatic int shift_rotation(input int l, input int i);
+    return l + Lanes * (i / ShiftLocks);
+  endfunction
+
+  function automatic int shift_locks(input int l);
+    int n;
+    n = 0;
+    while (shift_rotation(l, n) < 32) n += ShiftLocks;
+    return n;
+  endfunction
+
   task automatic flip_entry(input int l, input int bits);
     int s;
     int addr;
@@ -753,18 +800,19 @@ module tb_sl_align;
     expect_count("TMR mismatch", tmr_events, 1);
     expect_all("after upsets");
 
-    // LINK_RESET drops every lane without counting. While the lanes search, lane 1
-    // also shows SYNC at rotation 0 once and lane 0 sends SYNC far from any SYNC crossing.
+    // LINK_RESET drops every lane without counting. While the lanes search,
+    // lane 1 (rotation 31) gets {SYNC[30:0], 1} just before SYNC, which must
+    // not move its lock, and lane 0 sends SYNC far from any SYNC crossing.
     base = 11 * Orbit;
-    sent_instead[key(1, base+Orbit-2)] = {SyncWord[30:0], 1'b1};
-    sent_instead[key(0, base+40)] = SyncWord;
+    sent_instead[key(1, base+Orbit-2)] = {Sync[30:0], 1'b1};
+    sent_instead[key(0, base+40)] = Sync;
     wait_at(base + 30, 0);
     link_reset_true = 1'b1;
     @(negedge clk);
     link_reset_true = 1'b0;
     for (int l = 0; l < Lanes; l++) expect_lock(l, 0, 0, "link reset");
     wait_at(13 * Orbit + 20, 0);
-    expect_lock(1, 0, 0, "two SYNC rotations");
+    expect_lock(1, 1, 0, "word before SYNC shaped like SYNC");
     wait_at(14 * Orbit + 15, 0);
     expect_all("relock after link reset");
     expect_count("lock loss", lock_losses, 2);
@@ -816,6 +864,54 @@ module tb_sl_align;
     expect_all("lock after reset");
     wait_at(4 * Orbit, 0);
 
+    // SYNC between adversarial words, at every rotation. Each lock takes two
+    // orbits. Its first SYNC has the neighbours of shift k on both sides and
+    // its second those of k + 1, with k running through 1 to 31 per rotation
+    // (shift 32 leaves random neighbours). The lanes realign between locks.
+    sync_dropped.delete();
+    sent_instead.delete();
+    strobe_lost.delete();
+    strobe_extra.delete();
+    for (int l = 0; l < Lanes; l++) stop_to[l] = 0;
+    tb_align = 15;
+    base = 5;
+    for (int l = 0; l < Lanes; l++) begin
+      for (int i = 0; i < shift_locks(l); i++) begin
+        for (int j = 0; j < 2; j++) begin
+          int k;
+          int s;
+          k = 2 * (i % ShiftLocks) + j + 1;
+          s = (base + 2 * i + j) * Orbit + Orbit - 1;
+          if (k < 32) begin
+            sent_instead[key(l, s-1)] = word_before(k);
+            sent_instead[key(l, s+1)] = word_after(k);
+          end
+          if (!lone_sync(l, s)) fail($sformatf("lane %0d shift %0d: data words contain SYNC", l, k));
+        end
+      end
+    end
+    for (int i = 0; i < shift_locks(0); i++) begin
+      wait_at((base + 2 * i) * Orbit + Orbit / 2, 0);
+      if (i > 0) begin
+        for (int l = 0; l < Lanes; l++) begin
+          if (i <= shift_locks(l)) expect_lock(l, 1, 0, $sformatf("adversarial lock %0d", i - 1));
+        end
+      end
+      for (int l = 0; l < Lanes; l++) begin
+        if (i < shift_locks(l)) begin
+          lane_realign[l] = 1'b1;
+          lane_rot[l] = shift_rotation(l, i);
+          lane_delay[l] = 1 + (l + 5 * i) % 14;
+        end
+      end
+      @(negedge clk);
+      lane_realign = '0;
+    end
+    wait_at((base + 2 * shift_locks(0)) * Orbit + Orbit / 2, 0);
+    for (int l = 0; l < Lanes; l++) begin
+      if (shift_locks(l) == shift_locks(0)) expect_lock(l, 1, 0, "last adversarial lock");
+    end
+
     // RESULT
     if (reads_checked < 1500 || words_checked < 12000) begin
       fail($sformatf("too little checked: %0d reads, %0d words", reads_checked, words_checked));
@@ -831,7 +927,7 @@ module tb_sl_align;
   end
 
   initial begin : watchdog
-    #200000;
+    #500000;
     fail("timeout");
     $display("tb_sl_align: FAIL");
     $finish;

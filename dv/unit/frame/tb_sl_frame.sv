@@ -32,6 +32,9 @@ module tb_sl_frame;
   // DUT
   logic clk = 1'b0;
   logic [2:0] rst_n;
+  logic rst_vote_n;
+
+  assign rst_vote_n = (rst_n[0] & rst_n[1]) | (rst_n[1] & rst_n[2]) | (rst_n[0] & rst_n[2]);
   sl_acc_t acc;
   sl_tick_t [2:0] tick;
   sl_tcfg_t [2:0] tcfg;
@@ -43,7 +46,7 @@ module tb_sl_frame;
   sl_fcfg_t fcfg;
   logic [NumOutLinks-1:0][LinkW-1:0] out_data;
   logic out_strobe;
-  logic pointuse_done;
+  logic [2:0] pointuse_done;
   sl_evt_t evt;
 
   always #1.136 clk = ~clk;
@@ -51,6 +54,7 @@ module tb_sl_frame;
   sl_frame_builder dut (
       .clk_i          (clk),
       .rst_ni         (rst_n),
+      .rst_vote_ni    (rst_vote_n),
       .acc_i          (acc),
       .tick_i         (tick),
       .tcfg_i         (tcfg),
@@ -372,6 +376,12 @@ module tb_sl_frame;
     if (x == 224 && cyc == 0) cfg_switch[1] = 1'b1;
     if (x == 225 && cyc == 10) tick[0].run = 1'b0;
     if (x >= 220 && x <= 225) tmr_ignore_until = cycle_count + 3;
+    // Copy 2 of the point-of-use report misses the write cycle of the
+    // second switch and must disagree alone.
+    if (x == second_switch_at() + 4 && cyc == 8) begin
+      tick[2].cyc = 4'd7;
+      tmr_expect_cycle = cycle_count + 2;
+    end
   endtask
 
   // Delay-line upsets in the entry read in this cycle
@@ -414,7 +424,27 @@ module tb_sl_frame;
       dut.u_switch.g_copy[2].copy_q = 3'd2;
       tmr_expect_cycle = cycle_count + 1;
     end
+    if (x == 216) begin
+      dut.u_pointuse.g_copy[0].copy_q = 1'b1;
+      tmr_expect_cycle = cycle_count + 1;
+    end
   endtask
+
+  // Upsets of one strobe copy, which reloads at the next edge, so the port is
+  // checked while the copy is still wrong: an added strobe, then a dropped one
+  int n_strobe_flips = 0;
+
+  always @(negedge clk) begin
+    #0.2;
+    if (epoch == 1 && running && ((x == 216 && cyc == 3) || (x == 218 && cyc == 0))) begin
+      if (cyc == 3) dut.u_out.u_strobe.g_copy[1].copy_q = ~dut.u_out.u_strobe.g_copy[1].copy_q;
+      else dut.u_out.u_strobe.g_copy[0].copy_q = ~dut.u_out.u_strobe.g_copy[0].copy_q;
+      tmr_expect_cycle = cycle_count + 1;
+      #0.2;
+      if (out_strobe !== (cyc == 0)) fail($sformatf("strobe copy upset reached out_strobe %b", out_strobe));
+      n_strobe_flips++;
+    end
+  end
 
   // OUTPUT MODEL
   task automatic predict_output();
@@ -473,6 +503,7 @@ module tb_sl_frame;
     sl_evt_t own;
     bit strobe_expected;
     bit tmr_expected;
+    logic [2:0] point_expected;
     own = '0;
     own[EvTmrFrame] = 1'b1;
     own[EvDlineEcc] = 1'b1;
@@ -485,10 +516,12 @@ module tb_sl_frame;
       fail($sformatf("EvTmrFrame %b, expected %b", evt[EvTmrFrame], tmr_expected));
     end
     if (tmr_expected && evt[EvTmrFrame]) n_tmr++;
-    if (pointuse_done !== (running && cyc == 9 && x == switch_x0 + 4)) begin
-      fail($sformatf("pointuse_done %b", pointuse_done));
+    point_expected = {3{running && cyc == 9 && x == switch_x0 + 4}};
+    if (epoch == 1 && x == second_switch_at() + 4) point_expected[2] = 1'b0;
+    if (pointuse_done !== point_expected) begin
+      fail($sformatf("pointuse_done %b, expected %b", pointuse_done, point_expected));
     end
-    if (pointuse_done) n_pointuse++;
+    if (pointuse_done != '0) n_pointuse++;
     strobe_expected = running && cyc == 0 && x >= 1;
     if (out_strobe !== strobe_expected) fail($sformatf("out_strobe %b", out_strobe));
     if (strobe_expected) begin
@@ -607,7 +640,7 @@ module tb_sl_frame;
       end
 
       if (running && cyc == 0) start_crossing();
-      if (pointuse_done && running && cyc == 9) scramble_shadow();
+      if (pointuse_done != '0 && running && cyc == 9) scramble_shadow();
       drive_inputs();
       upset_input_copies();
       if (running && cyc == 8) record_write();
@@ -644,7 +677,8 @@ module tb_sl_frame;
     require(n_clamp, 20, "clamped codes");
     require(n_set1, 20, "SET_ID frames");
     require(n_pointuse, 3, "configuration switches");
-    require(n_tmr, 3, "register upsets reported");
+    require(n_tmr, 5, "register upsets reported");
+    require(n_strobe_flips, 2, "strobe copy upsets");
     require(n_fixed, 1, "fixed frame");
     require(n_boundary, 2, "threshold boundary frames");
     $display("tb_sl_frame: %0d cycles, %0d data frames, %0d anomalies, %0d warm-up, %0d repeated,",

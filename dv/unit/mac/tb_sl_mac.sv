@@ -30,6 +30,9 @@ module tb_sl_mac;
   // DUT
   logic clk = 1'b0;
   logic [2:0] rst_n = '0;
+  logic rst_vote_n;
+
+  assign rst_vote_n = (rst_n[0] & rst_n[1]) | (rst_n[1] & rst_n[2]) | (rst_n[0] & rst_n[2]);
   sl_feat_t features;
   sl_tick_t [2:0] tick;
   sl_slot_e [2:0] slot;
@@ -45,6 +48,7 @@ module tb_sl_mac;
   sl_mac_array u_dut (
       .clk_i       (clk),
       .rst_ni      (rst_n),
+      .rst_vote_ni (rst_vote_n),
       .features_i  (features),
       .tick_i      (tick),
       .slot_i      (slot),

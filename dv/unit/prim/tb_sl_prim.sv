@@ -1,4 +1,4 @@
-// Self-checking test of the SEC-DED codec, the voter and the triplicated register.
+// Self-checking test of the SEC-DED codec, the voter, the triplicated register and the resets.
 `timescale 1ns / 1ps
 module tb_sl_prim;
 
@@ -114,7 +114,9 @@ module tb_sl_prim;
   logic [1:0] st_victim;
   sl_pkg::sl_tick_t st_flip;
   logic st_flipped_q = 1'b0;
+  logic [1:0] st_strobe_victim;
   int marker_count = 0;
+  int strobe_flips = 0;
 
   sl_strobe_fv u_strobe_fv (
       .clk_i(clk),
@@ -125,6 +127,7 @@ module tb_sl_prim;
       .align_i(4'd4),
       .victim_i(st_victim),
       .flip_i(st_flip),
+      .strobe_victim_i(st_strobe_victim),
       .out_seq_i('0),
       .out_xrec_i('0),
       .out_warm_i('0),
@@ -138,9 +141,77 @@ module tb_sl_prim;
     marker = marker_count == 0;
     st_victim = 2'($urandom_range(2));
     st_flip = (!st_flipped_q && $urandom_range(3) == 0) ? sl_pkg::sl_tick_t'($urandom()) : '0;
+    st_strobe_victim = 2'($urandom_range(3));
+    if (st_strobe_victim != 2'd3 && u_strobe_fv.strobe_copies[st_strobe_victim]) strobe_flips++;
   end
 
   always @(posedge clk) st_flipped_q <= (st_flip != '0);
+
+  // RESET SYNCHRONIZERS UNDER FLIPS
+  // Each synchronizer flop is flipped once in every cycle from two cycles
+  // before the release of rst_ni to eight edges after it. The majority must
+  // rise two edges after the release and never pulse, while a flip from the
+  // second edge on must pulse its own synchronizer (6 flops x 7 cycles).
+  localparam int unsigned FlipFirst = 2;
+  localparam int unsigned FlipLast = 8;
+  localparam int unsigned WatchCycles = 12;
+
+  logic rg_rst_n = 1'b0;
+  logic [2:0] rg_sync_n;
+  logic rg_vote_n;
+  logic rg_start = 1'b0;
+  logic rg_done = 1'b0;
+  int rg_checks = 0;
+  int rg_pulses = 0;
+
+  sl_rst_gen u_rst_gen (
+      .clk_i      (clk),
+      .rst_ni     (rg_rst_n),
+      .rst_no     (rg_sync_n),
+      .rst_vote_no(rg_vote_n)
+  );
+
+  task automatic flip_sync(input int copy, input int stage);
+    case (copy)
+      0: u_rst_gen.g_sync[0].u_sync.sync_q[stage] = ~u_rst_gen.g_sync[0].u_sync.sync_q[stage];
+      1: u_rst_gen.g_sync[1].u_sync.sync_q[stage] = ~u_rst_gen.g_sync[1].u_sync.sync_q[stage];
+      default: u_rst_gen.g_sync[2].u_sync.sync_q[stage] = ~u_rst_gen.g_sync[2].u_sync.sync_q[stage];
+    endcase
+  endtask
+
+  initial begin
+    wait (rg_start);
+    @(negedge clk);
+    for (int copy = 0; copy < 3; copy++) begin
+      for (int stage = 0; stage < 2; stage++) begin
+        for (int offset = 0; offset <= FlipFirst + FlipLast; offset++) begin
+          bit pulsed;
+          rg_rst_n = 1'b0;
+          repeat (3) @(negedge clk);
+          for (int ahead = FlipFirst; ahead > 0; ahead--) begin
+            if (offset == FlipFirst - ahead) flip_sync(copy, stage);
+            @(negedge clk);
+          end
+          rg_rst_n = 1'b1;
+          pulsed = 1'b0;
+          for (int edges = 0; edges < WatchCycles; edges++) begin
+            if (offset == FlipFirst + edges) flip_sync(copy, stage);
+            #0.1;
+            rg_checks++;
+            if (rg_vote_n !== (edges >= 2)) begin
+              $display("FAIL reset vote %b after %0d edges, flip of copy %0d stage %0d at offset %0d",
+                       rg_vote_n, edges, copy, stage, offset);
+              errors++;
+            end
+            if (edges >= 2 && !rg_sync_n[copy]) pulsed = 1'b1;
+            @(negedge clk);
+          end
+          rg_pulses += int'(pulsed);
+        end
+      end
+    end
+    rg_done = 1'b1;
+  end
 
   initial begin
     logic [7:0] expected;
@@ -173,6 +244,21 @@ module tb_sl_prim;
       $display("FAIL strobe harness never saw a strobe");
       errors++;
     end
+    // The release check of sl_rst_gen assumes no upset, and Verilator turns
+    // off every assertion at once, so the flips run after the other parts.
+    $assertoff;
+    rg_start = 1'b1;
+    wait (rg_done);
+    if (strobe_flips < 20) begin
+      $display("FAIL only %0d strobe copies flipped while high", strobe_flips);
+      errors++;
+    end
+    if (rg_pulses < 42) begin
+      $display("FAIL only %0d synchronizer pulses seen", rg_pulses);
+      errors++;
+    end
+    $display("tb_sl_prim: %0d reset-vote checks, %0d synchronizer pulses, %0d strobe copies flipped high",
+             rg_checks, rg_pulses, strobe_flips);
     if (errors == 0) $display("tb_sl_prim: PASS");
     else $display("tb_sl_prim: FAIL (%0d errors)", errors);
     $finish;

@@ -25,13 +25,15 @@ module tb_sl_slow;
   logic clk = 1'b0;
   logic rst_n = 1'b1;
   logic [2:0] rst_sync;
+  logic rst_vote;
 
   always #(ClkHalf) clk = ~clk;
 
   sl_rst_gen u_rst_gen (
-      .clk_i (clk),
-      .rst_ni(rst_n),
-      .rst_no(rst_sync)
+      .clk_i      (clk),
+      .rst_ni     (rst_n),
+      .rst_no     (rst_sync),
+      .rst_vote_no(rst_vote)
   );
 
   // DUT
@@ -75,6 +77,7 @@ module tb_sl_slow;
   ) dut (
       .clk_i         (clk),
       .rst_ni        (rst_sync),
+      .rst_vote_ni   (rst_vote),
       .scl_i         (scl_pin),
       .sda_i         (sda_pin),
       .i2c_addr_i    (Strap),

@@ -16,6 +16,9 @@ module tb_sl_store;
   // CLOCK, RESET AND SLOT
   logic clk = 1'b0;
   logic [2:0] rst_n = '0;
+  logic rst_vote_n;
+
+  assign rst_vote_n = (rst_n[0] & rst_n[1]) | (rst_n[1] & rst_n[2]) | (rst_n[0] & rst_n[2]);
   logic [CycleW-1:0] cyc = '0;
   logic [SeqW-1:0] seq = '0;
   longint now = 0;
@@ -51,6 +54,7 @@ module tb_sl_store;
   ) u_dut (
       .clk_i      (clk),
       .rst_ni     (rst_n),
+      .rst_vote_ni(rst_vote_n),
       .tick_i     (tick),
       .repair_i   (repair),
       .store_cmd_i(store_cmd),
@@ -188,6 +192,8 @@ module tb_sl_store;
   int cnt_tmr = 0;
   longint load_done_time = 0;
   longint load_fail_time = 0;
+  longint check_end_time = 0;
+  longint copy_done_time = 0;
 
   always @(posedge clk) begin
     if (monitor_on && rst_n == 3'b111) begin
@@ -279,6 +285,7 @@ module tb_sl_store;
       // status pulses and events
       if (maj(sts.check_done)) cnt_check_done++;
       if (maj(sts.check_fail)) cnt_check_fail++;
+      if (maj(sts.check_done) || maj(sts.check_fail)) check_end_time = now;
       if (maj(sts.load_done)) begin
         cnt_load_done++;
         load_done_time = now;
@@ -289,7 +296,10 @@ module tb_sl_store;
         load_fail_time = now;
         loading = 1'b0;
       end
-      if (maj(sts.copy_done)) cnt_copy_done++;
+      if (maj(sts.copy_done)) begin
+        cnt_copy_done++;
+        copy_done_time = now;
+      end
       if (evt[EvSramSingle]) cnt_single++;
       if (evt[EvSramDouble]) cnt_double++;
       if (evt[EvRingRepair]) cnt_repair++;
@@ -401,7 +411,8 @@ module tb_sl_store;
     done = !loading && load_done_time > load_fail_time;
   endtask
 
-  task automatic wait_copy(input int copies_before);
+  // A word written by the window after the copy is left out (skip).
+  task automatic wait_copy(input int copies_before, input int skip = -1);
     int waited;
     waited = 0;
     while (cnt_copy_done == copies_before && waited < 3000) begin
@@ -414,7 +425,7 @@ module tb_sl_store;
       int shadow_addr;
       active_addr = active_model ? 256 + w : w;
       shadow_addr = active_model ? w : 256 + w;
-      if (peek(shadow_addr) !== peek(active_addr)) begin
+      if (w != skip && peek(shadow_addr) !== peek(active_addr)) begin
         fail($sformatf("shadow word %0d differs from the active bank after the copy", w));
       end
       bank_model[!active_model][w] = bank_model[active_model][w];
@@ -631,13 +642,15 @@ module tb_sl_store;
     until_cycle(6);
     flip(510, 9);
     single0 = cnt_single;
+    // The read waits through the load, whose last slot has free cycles after
+    // the repair below, and through the copy, so it sees the new set.
     fork
       begin
         sl_wrsp_t held;
         window(1'b0, 256 + 77, '0, held);
         window_done = 1'b1;
         window_done_time = now;
-        if (held.rdata != bank_model[1][77]) fail("window read held over a load");
+        if (held.rdata != set_word(77) || held.refused) fail("window read held over a load");
       end
     join_none
     repeat (5) until_cycle(0);
@@ -649,13 +662,13 @@ module tb_sl_store;
     end
     wait fork;
     if (scrub_during_load) fail("scrubber used the port during the load");
-    if (!window_done || window_done_time < swap_time + Groups * MacCycles) begin
-      fail("window access took a cycle from the loader");
-    end
     check_load_timing("second load", Groups + 1, swap_seq);
     check_rings("second load");
     if (cnt_repair != repair0 + 2) fail("second commit repairs counted wrongly");
     wait_copy(copies0);
+    if (!window_done || window_done_time <= copy_done_time) begin
+      fail("window access served before the copy ended");
+    end
     cycles(1200);
     if (peek(510) != '0) fail("scrubber did not fix word 510 after the load");
 
@@ -667,7 +680,25 @@ module tb_sl_store;
     if (cnt_double == double0) fail("double error not counted");
     make_set();
     write_shadow_set();
+
+    // A write to the active bank issued during the check is refused only
+    // once the check has ended.
+    window_done = 1'b0;
+    fork
+      begin
+        sl_wrsp_t during_check;
+        cycles(20);
+        window(1'b1, active_model ? 256 + 12 : 12, 64'h1, during_check);
+        window_done = 1'b1;
+        window_done_time = now;
+        if (!during_check.refused) fail("window write to the active bank not refused");
+      end
+    join_none
     run_check(1'b0);
+    wait fork;
+    if (!window_done || window_done_time <= check_end_time) begin
+      fail("window access served during the check");
+    end
 
     // LOADER FAILURE
     flip(256 + Groups * 6 + 9, 0);
@@ -710,11 +741,33 @@ module tb_sl_store;
     run_check(1'b0);
     copies0 = cnt_copy_done;
     swap_banks();
+
+    // A shadow write issued during the load lands after the copy and stays.
+    new_data = 64'h5A5A_0123_C3C3_89AB;
+    window_done = 1'b0;
+    fork
+      begin
+        sl_wrsp_t during_load;
+        cycles(30);
+        window(1'b1, active_model ? 99 : 256 + 99, new_data, during_load);
+        window_done = 1'b1;
+        window_done_time = now;
+        if (during_load.refused) fail("window write to the shadow bank refused");
+      end
+    join_none
     wait_load(done);
     if (!done) fail("load after reset did not finish");
     check_load_timing("load after reset", Groups, swap_seq);
     check_rings("load after reset");
-    wait_copy(copies0);
+    wait fork;
+    wait_copy(copies0, 99);
+    if (!window_done || window_done_time <= copy_done_time) begin
+      fail("window write served before the copy ended");
+    end
+    if (peek(active_model ? 99 : 256 + 99) [WordW-1:0] != new_data) begin
+      fail("window write during the load did not stay in the shadow bank");
+    end
+    bank_model[!active_model][99] = new_data;
 
     if (errors == 0) begin
       $display("tb_sl_store: PASS");

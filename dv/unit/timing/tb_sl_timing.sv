@@ -40,7 +40,7 @@ module tb_sl_timing;
   sl_tcfg_t tcfg_shadow;
   logic [2:0] commit_req;
   sl_store_sts_t store_sts;
-  logic pointuse_done;
+  logic [2:0] pointuse_done;
   sl_tick_t [2:0] tick;
   sl_tcfg_t [2:0] tcfg;
   logic [2:0][SeqW-1:0] rd_seq;
@@ -114,7 +114,9 @@ module tb_sl_timing;
   bit         drop_marker = 1'b0;
   bit         auto_orbit = 1'b1;
   int         rst_hold = 0;
+  int         rst_release[3] = '{0, 0, 0};  // extra reset cycles per copy
   bit         req_now = 1'b0;
+  int         req_delay = -1;  // driver cycles until a request, -1 for none
   logic [2:0] req_mask = 3'b111;
   int         inject_tmr = 0;
   int         inject_hist = 0;  // 1 single, 2 double
@@ -125,6 +127,11 @@ module tb_sl_timing;
   bit         load_fails = 1'b0;
   int         copy_delay = 260;
   int         point_delay = 4 * SlotCycles + 8;
+  logic [2:0] point_mask = 3'b111;
+  int         stray_delay = -1;  // one pointuse copy raised alone, after the switch
+  logic [2:0] stray_mask = 3'b000;
+  int         init_cycles = 512;
+  int         init_skew[3] = '{0, 0, 0};  // per copy, extra cycles before init_done
 
   // Planned fast commands by model crossing
   typedef struct {
@@ -160,6 +167,7 @@ module tb_sl_timing;
   bit m_load_seen;
   bit m_copy_seen;
   bit m_point_seen;
+  bit m_check_started;
   bit m_switched;
   bit m_loaded;
   bit m_set_id;
@@ -167,6 +175,7 @@ module tb_sl_timing;
   int m_xw;
   int m_x0;
   sl_slot_e m_slot;
+  bit m_split;  // copies left disagreeing by a partial reset release
   int commits_done = 0;
 
   // Expected pulses and events of the current cycle
@@ -182,6 +191,8 @@ module tb_sl_timing;
   int t_load = -1;
   int t_copy = -1;
   int t_point = -1;
+  int t_stray = -1;
+  int init_count = 0;
 
   int pll_cyc = 0;
 
@@ -215,6 +226,7 @@ module tb_sl_timing;
     m_load_seen = 1'b0;
     m_copy_seen = 1'b0;
     m_point_seen = 1'b0;
+    m_check_started = 1'b0;
     m_switched = 1'b0;
     m_loaded = 1'b0;
     m_set_id = 1'b0;
@@ -268,6 +280,8 @@ module tb_sl_timing;
     bit n_lr;
     logic [1:0] n_err;
     bit req;
+    bit init;
+    bit point;
     bit boundary;
     int n_len;
     int a_now;
@@ -287,10 +301,22 @@ module tb_sl_timing;
     n_lr = 0;
     n_err = '0;
 
+    // While copies are in reset, two running copies still take a request
+    req = $countones(commit_req) >= 2;
+    init = $countones(store_sts.init_done) >= 2;
+    point = $countones(pointuse_done) >= 2;
     if (rst_n != 3'b111) begin
+      st = m_state;
       model_reset();
+      if ($countones(rst_n) >= 2 && (st == CommitCheck || req)) m_state = CommitCheck;
+      // The phase counter runs before the first slot, so copies released a
+      // cycle apart disagree for that cycle and the timing unit counts it.
+      m_split = rst_n != 3'b000;
+      if (init) fail("init_done during reset");
       return;
     end
+    if (m_split) n_evt[EvTmrTiming] = 1'b1;
+    m_split = 1'b0;
 
     // First slot
     if (!m_run && bx_marker) begin
@@ -309,7 +335,6 @@ module tb_sl_timing;
     end
 
     st = m_state;
-    req = (commit_req[0] + commit_req[1] + commit_req[2]) >= 2;
     boundary = m_run && m_c == SlotCycles - 1;
     n_len = int'(m_tcfg.orbit_len);
     a_now = int'(m_tcfg.align);
@@ -345,15 +370,19 @@ module tb_sl_timing;
       CommitIdle: begin
         if (req) begin
           m_state = CommitCheck;
+          m_check_started = init;
           m_load_seen = 0;
           m_copy_seen = 0;
           m_point_seen = 0;
           m_switched = 0;
-          n_check = 1;
+          n_check = init;
         end
       end
       CommitCheck: begin
-        if (store_sts.check_fail == 3'b111) begin
+        if (!m_check_started) begin
+          m_check_started = init;
+          n_check = init;
+        end else if (store_sts.check_fail == 3'b111) begin
           m_state  = CommitIdle;
           n_err[0] = 1;
         end else if (store_sts.check_done == 3'b111) begin
@@ -368,14 +397,14 @@ module tb_sl_timing;
         end
       end
       CommitCopy: begin
-        if ((m_copy_seen || store_sts.copy_done == 3'b111) && (m_point_seen || pointuse_done))
+        if ((m_copy_seen || store_sts.copy_done == 3'b111) && (m_point_seen || point))
           m_state = CommitIdle;
       end
       default: ;
     endcase
     if (st inside {CommitLoad, CommitSwitch, CommitCopy} && store_sts.copy_done == 3'b111)
       m_copy_seen = 1;
-    if (st inside {CommitSwitch, CommitCopy} && pointuse_done) m_point_seen = 1;
+    if (st inside {CommitSwitch, CommitCopy} && point) m_point_seen = 1;
 
     // LINK_RESET pulse in the last cycle of its crossing
     if (m_run && !boundary && m_c == 9 && m_cmd == CmdLr) begin
@@ -526,7 +555,10 @@ module tb_sl_timing;
       rst_n = 3'b000;
       rst_hold--;
     end else begin
-      rst_n = 3'b111;
+      for (int k = 0; k < 3; k++) begin
+        rst_n[k] = rst_release[k] == 0;
+        if (rst_release[k] > 0) rst_release[k]--;
+      end
     end
 
     // Bunch-phase marker
@@ -557,12 +589,17 @@ module tb_sl_timing;
     drv_fcmd[pll_cyc] = v;
 
     // Commit request
+    if (req_delay == 0) req_now = 1'b1;
+    if (req_delay >= 0) req_delay--;
     commit_req = req_now ? req_mask : 3'b000;
     req_now = 1'b0;
 
     // Weight store and frame builder responses
     store_sts = '0;
-    pointuse_done = 1'b0;
+    pointuse_done = 3'b000;
+    if (rst_n != 3'b111) init_count = 0;
+    else if (init_count < 100000) init_count++;
+    for (int k = 0; k < 3; k++) store_sts.init_done[k] = init_count > init_cycles + init_skew[k];
     if (t_check == 0) begin
       if (check_fails) store_sts.check_fail = 3'b111;
       else store_sts.check_done = 3'b111;
@@ -575,20 +612,24 @@ module tb_sl_timing;
       end
     end
     if (t_copy == 0) store_sts.copy_done = 3'b111;
-    if (t_point == 0) pointuse_done = 1'b1;
+    if (t_point == 0) pointuse_done |= point_mask;
+    if (t_stray == 0) pointuse_done |= stray_mask;
     if (t_check >= 0) t_check--;
     if (t_load >= 0) t_load--;
     if (t_copy >= 0) t_copy--;
     if (t_point >= 0) t_point--;
+    if (t_stray >= 0) t_stray--;
     if (rst_n != 3'b111) begin
       t_check = -1;
       t_load  = -1;
       t_copy  = -1;
       t_point = -1;
+      t_stray = -1;
     end else begin
       if (store_cmd.check == 3'b111) t_check = check_delay - 1;
       if (store_cmd.swap == 3'b111) t_load = load_delay - 1;
       if (cfg_switch == 3'b111) t_point = point_delay - 1;
+      if (cfg_switch == 3'b111 && stray_delay >= 0) t_stray = stray_delay - 1;
     end
   endtask
 
@@ -629,7 +670,7 @@ module tb_sl_timing;
     bx_marker = 1'b0;
     commit_req = '0;
     store_sts = '0;
-    pointuse_done = 1'b0;
+    pointuse_done = 3'b000;
     tcfg_shadow = TcfgReset;
     model_reset();
     last_tick = '0;
@@ -692,6 +733,29 @@ module tb_sl_timing;
     req_now = 1'b1;
     req_mask = 3'b111;
     cycles(1);
+  endtask
+
+  // Resets all copies, releases the copies in late one cycle after the
+  // others and requests a commit in the first cycle after the first
+  // (after = 0) or the second release (after = 1).
+  task automatic reset_request(logic [2:0] late, int after, bit taken);
+    string name;
+    name = $sformatf("request at release %0d, late copies %b", after, late);
+    $display("%s from t=%0d", name, t_now);
+    tcfg_shadow = '{latency: 5'd12, align: 4'd4, orbit_len: 12'd90};
+    req_mask = 3'b111;
+    rst_hold = 3;
+    for (int k = 0; k < 3; k++) rst_release[k] = int'(late[k]);
+    req_delay = 3 + after;
+    cycles(8);
+    if (taken != (m_state == CommitCheck)) fail({name, ": taken wrongly"});
+    cycles(300);
+    if (taken && (m_state != CommitCheck || pending != 3'b111))
+      fail({name, ": not held during the initialization"});
+    if (!taken && pending != 3'b000) fail({name, ": pending"});
+    cycles(init_cycles + check_delay);
+    if (taken && m_state != CommitArmed) fail({name, ": not armed after the initialization"});
+    if (!taken && m_state != CommitIdle) fail({name, ": dropped request ran"});
   endtask
 
   // Frames read in x_w - 2 to x_0 - 1 see a reload slot, later frames see
@@ -842,6 +906,26 @@ module tb_sl_timing;
     load_delay = 256;
     copy_delay = 260;
 
+    // One point-of-use copy raised alone after the copy is done, then the
+    // report with one copy missing. Only the second may end the commit.
+    copy_delay = 10;
+    stray_delay = 14;
+    stray_mask = 3'b100;
+    point_mask = 3'b011;
+    cfg = '{latency: 5'd13, align: 4'd6, orbit_len: 12'd120};
+    request_commit(cfg);
+    wait_state(CommitCopy, 50000);
+    if (!m_copy_seen) fail("copy not done before the point-of-use upset");
+    cycles(stray_delay + 2);
+    if (pending != 3'b111 || m_state != CommitCopy) fail("one point-of-use copy ended the commit");
+    wait_state(CommitIdle, 2000);
+    crossings(2);
+    check_frames("point-of-use upset", 0);
+    copy_delay = 260;
+    stray_delay = -1;
+    stray_mask = 3'b000;
+    point_mask = 3'b111;
+
     // Check failure
     check_fails = 1'b1;
     cfg = '{latency: 5'd9, align: 4'd2, orbit_len: 12'd100};
@@ -869,7 +953,8 @@ module tb_sl_timing;
     check_frames("commit after a load failure", 0);
     wait_state(CommitIdle, 2000);
 
-    // Reset during a load, then a commit requested before the first slot
+    // Reset during a load, then a commit requested during the SRAM
+    // initialization and before the first slot
     cfg = '{latency: 5'd14, align: 4'd3, orbit_len: 12'd70};
     request_commit(cfg);
     wait_state(CommitLoad, 3000);
@@ -881,7 +966,8 @@ module tb_sl_timing;
     cfg = '{latency: 5'd10, align: 4'd4, orbit_len: 12'd64};
     request_commit(cfg);
     cycles(60);
-    if (m_state != CommitArmed) fail("commit before the first slot not armed");
+    if (m_state != CommitCheck) fail("commit during the initialization not held");
+    wait_state(CommitArmed, init_cycles + check_delay);
     marker_on = 1'b1;
     wait_run();
     wait_state(CommitCopy, 60000);
@@ -896,6 +982,18 @@ module tb_sl_timing;
     inject_unwritten = 1'b1;
     wait_run();
     crossings(40);
+
+    // Commits in the first cycle after the first and the second release of
+    // the reset copies, with the slot stopped and init_done copies skewed
+    marker_on = 1'b0;
+    reset_request(3'b110, 0, 1'b0);
+    reset_request(3'b011, 0, 1'b0);
+    reset_request(3'b010, 0, 1'b1);
+    init_skew = '{9, 0, 4};
+    reset_request(3'b100, 0, 1'b1);
+    reset_request(3'b001, 1, 1'b1);
+    init_skew = '{0, 0, 0};
+    reset_request(3'b000, 0, 1'b1);
 
     if (n_corrected < 3 || n_detected < 3 || n_orbit_err < 3 || n_phase < 2 || n_hist_ecc < 2 ||
         n_link_reset < 2)
