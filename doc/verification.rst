@@ -197,7 +197,10 @@ runs its test. A build error or a wall-clock time-out is not a kill.
 
 Two rows of the first draw did not build (a generate ``if`` turned into its
 opposite) and left the table, and ``make mutants-redraw`` drew two datapath
-rows in their place.
+rows in their place (M31 and M32). M28, a generate loop running one channel
+past the last, does not build under slang, the lint tool of the shipped
+build, so it left the table too, and a third redraw
+(``REDRAW_COUNT=1 REDRAW_SEED=shoreline-redraw-2``) added M33.
 
 - 23 are killed by their unit testbench.
 - 5 survive because they cannot change any output (loops running one past
@@ -208,9 +211,8 @@ rows in their place.
   partition). eqy itself did not finish partitioning the normalizer within
   15 minutes, so it is not used. The claims and reasons are in
   ``dv/mutants/equivalent.tsv``.
-- 2 are waived, with their reasons in ``dv/mutants/waivers.tsv``: M09 changes
-  the activation of idle lanes whose products never reach a sum, and M28 is
-  an out-of-range generate loop that slang rejects and Verilator accepts.
+- 1 is waived, with its reason in ``dv/mutants/waivers.tsv``: M09 changes
+  the activation of idle lanes whose products never reach a sum.
 
 Coverage
 --------
