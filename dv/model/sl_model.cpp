@@ -313,11 +313,14 @@ EncoderOut run_encoder(const std::array<uint32_t, kChannels>& value, const Weigh
   // Features
   if (sum != 0) {
     int e = leading_one(out.sum);
-    uint32_t m = e >= 7 ? (out.sum >> (e - 7)) : (out.sum << (7 - e));
-    uint64_t reciprocal = 32768u / m;
+    uint64_t m = e >= 11 ? (out.sum >> (e - 11)) : (uint64_t(out.sum) << (11 - e));
+    uint64_t odd = 2 * m + 1;
+    uint64_t reciprocal = ((uint64_t(1) << 27) + odd) / (2 * odd);
+    // Rounding x_c * R at 2^(e + 14 - k) equals rounding u_c * R at 2^n, because
+    // x_c = u_c * 2^h_c exactly. The shift is at least 2 since S >= 8 when nonzero.
+    int shift = e + 14 - config.norm_scale;
     for (int c = 0; c < kChannels; c++) {
-      uint64_t scaled = (uint64_t(value[c]) * reciprocal) << config.norm_scale;
-      uint64_t f = scaled >> (8 + e);
+      uint64_t f = (uint64_t(value[c]) * reciprocal + (uint64_t(1) << (shift - 1))) >> shift;
       out.feature[c] = static_cast<uint8_t>(std::min<uint64_t>(255, f));
     }
   }
@@ -462,6 +465,69 @@ int Model::pending_state(int lo, int hi) const {
   return 0;
 }
 
+// WEIGHT SRAM UPSETS
+int Model::upset_kind(int address) const {
+  auto it = upsets_.find(address);
+  return it == upsets_.end() ? 0 : std::min<int>(2, static_cast<int>(it->second.size()));
+}
+
+void Model::clear_upset(int address, int x) {
+  int kind = upset_kind(address);
+  if (kind == 1) counter_span(kCntSramSingle, upset_since_[address], x, 0, 1);
+  if (kind == 2) counter_span(kCntSramDouble, upset_since_[address], x, 0, 0xFFFF);
+  upsets_.erase(address);
+  upset_since_.erase(address);
+}
+
+// A read that meets a single error may come before or after the scrubber's
+// write-back, so it adds at most one count. A double error is never repaired.
+void Model::read_upset(int address, int lo, int hi) {
+  int kind = upset_kind(address);
+  if (kind == 1) counter_span(kCntSramSingle, lo, hi, 0, 1);
+  if (kind == 2) counter_span(kCntSramDouble, lo, hi, 1, 1);
+}
+
+void Model::flip_sram(const SramFlip& flip, int x) {
+  int kind = upset_kind(flip.address);
+  if (kind == 1 && upset_since_[flip.address] != x) note("second upset in an SRAM word the scrubber may have corrected");
+  std::vector<int> bits = upsets_[flip.address];
+  int since = upset_since_.count(flip.address) ? upset_since_[flip.address] : x;
+  clear_upset(flip.address, since);
+  auto it = std::find(bits.begin(), bits.end(), flip.bit);
+  if (it != bits.end()) {
+    bits.erase(it);
+  } else {
+    bits.push_back(flip.bit);
+  }
+  if (bits.size() > 2) note("three upsets in one SRAM word");
+  if (bits.empty()) return;
+  upsets_[flip.address] = bits;
+  upset_since_[flip.address] = x;
+
+  // Upsets under a running check, load or copy are not predicted
+  int bank = flip.address >> 8;
+  for (const CommitRecord& rec : commits_) {
+    if (rec.refused) continue;
+    bool shadow = bank != (active_bank_ ? 1 : 0);
+    if (shadow && x >= rec.landed_lo && x <= rec.armed_hi) note("SRAM upset during a commit check");
+    int end = rec.pending_end_hi < 0 ? INT_MAX : rec.pending_end_hi;
+    if (rec.window >= 0 && x >= rec.window - 1 && x <= end) note("SRAM upset during a commit load or copy");
+  }
+}
+
+void Model::scrub(int x) {
+  for (auto it = upsets_.begin(); it != upsets_.end();) {
+    int since = upset_since_[it->first];
+    if (it->second.size() == 1 && x >= since + kScrubCrossings) {
+      counter_span(kCntSramSingle, since, since + kScrubCrossings, 1, 1);
+      upset_since_.erase(it->first);
+      it = upsets_.erase(it);
+    } else {
+      ++it;
+    }
+  }
+}
+
 void Model::commit_request(const RegWrite& write, int x) {
   int state = pending_state(write.lo, write.hi);
   if (state < 0) note("COMMIT write at crossing " + std::to_string(x) + " may overlap the end of a pending commit");
@@ -482,11 +548,27 @@ void Model::commit_request(const RegWrite& write, int x) {
   CommitRecord rec;
   rec.landed_lo = write.lo;
   rec.landed_hi = write.hi;
-  rec.armed_lo = write.lo + 23;
-  rec.armed_hi = write.hi + 35;
+  // A commit that lands during the SRAM initialization is held until it ends
+  rec.armed_lo = std::max(write.lo, init_done_ - 6) + 23;
+  rec.armed_hi = std::max(write.hi, init_done_) + 35;
   rec.latency = latency;
   rec.align = align;
   rec.orbit_len = orbit_len;
+
+  // Shadow check
+  int shadow = active_bank_ ? 0 : 1;
+  for (int w = 0; w < kBankWords; w++) {
+    int address = shadow * 256 + w;
+    if (upset_kind(address) == 2) rec.refused = true;
+    read_upset(address, rec.landed_lo, rec.armed_hi);
+  }
+  if (rec.refused) {
+    error_event(rec.landed_lo, rec.armed_hi, kErrCommitSram);
+    rec.pending_end_lo = rec.landed_lo;
+    rec.pending_end_hi = rec.armed_hi + 1;
+    commits_.push_back(rec);
+    return;
+  }
   rec.set = static_cast<int>(sets_.size());
   std::array<uint64_t, kBankWords> words{};
   for (int w = 0; w < kBankWords; w++) words[w] = bank_[active_bank_ ? 0 : 1][w];
@@ -538,11 +620,20 @@ void Model::apply_write(const RegWrite& write, int x) {
     return;
   }
   if (addr >= 0x200 && addr <= 0x209) {
+    int state = pending_state(write.lo, write.hi);
+    if (state < 0) note("window write at crossing " + std::to_string(x) + " may overlap a commit edge");
+    if (state != 0) {
+      error_event(write.lo, write.hi, kErrShadowRefused);
+      return;
+    }
     window_[addr - 0x200] = data & field_mask(addr);
+    window_mask_[addr - 0x200] = 0xFF;
     window_history_.push_back({x, window_});
+    window_mask_history_.push_back({x, window_mask_});
     return;
   }
   if (addr == 0x20A) {
+    if (write.lo < init_done_) note("window access before the SRAM initialization ends");
     int state = pending_state(write.lo, write.hi);
     if (state < 0) note("WCMD at crossing " + std::to_string(x) + " may overlap a commit edge");
     if (state != 0) {
@@ -561,18 +652,26 @@ void Model::apply_write(const RegWrite& write, int x) {
         wstatus_mask_history_.push_back({x, 0xFD});
       } else {
         bank_[bank][address & 0xFF] = word;
+        clear_upset(address, x);
         window_[11] = 0x02;
         wstatus_mask_history_.push_back({x, 0xFF});
       }
     } else if (data == 0x02) {
+      int kind = upset_kind(address);
+      if (kind == 1) note("window read of an SRAM word that the scrubber may have corrected");
+      read_upset(address, write.lo, write.hi + 2);
       word = bank_[bank][address & 0xFF];
-      for (int b = 0; b < 8; b++) window_[b] = static_cast<uint8_t>(word >> (8 * b));
-      window_[11] = 0x02;
+      for (int b = 0; b < 8; b++) {
+        window_[b] = static_cast<uint8_t>(word >> (8 * b));
+        window_mask_[b] = kind == 2 ? 0x00 : 0xFF;
+      }
+      window_[11] = kind == 2 ? 0x12 : 0x02;
       wstatus_mask_history_.push_back({x, 0xFF});
     } else {
       wstatus_mask_history_.push_back({x, 0x00});
     }
     window_history_.push_back({x, window_});
+    window_mask_history_.push_back({x, window_mask_});
   }
 }
 
@@ -583,12 +682,16 @@ void Model::prepare() {
   shadow_history_.push_back({INT_MIN, shadow_});
   enable_history_.push_back({INT_MIN, lane_enable_});
   window_history_.push_back({INT_MIN, window_});
+  window_mask_.fill(0xFF);
+  window_mask_history_.push_back({INT_MIN, window_mask_});
   wstatus_mask_history_.push_back({INT_MIN, 0xFF});
 
   std::map<int, std::vector<const RegWrite*>> writes;
   for (const RegWrite& write : stim_.writes) writes[std::max(0, write.at)].push_back(&write);
   std::map<int, std::vector<const BackdoorWrite*>> backdoor;
   for (const BackdoorWrite& write : stim_.backdoor) backdoor[write.crossing].push_back(&write);
+  std::map<int, std::vector<const SramFlip*>> sram_flips;
+  for (const SramFlip& flip : stim_.sram_flips) sram_flips[flip.crossing].push_back(&flip);
   for (int x : stim_.phase_errors) counter_event(kCntPhase, x);
   for (const RegRead& read : stim_.reads) {
     for (int i = 0; i < read.count; i++) {
@@ -634,7 +737,7 @@ void Model::prepare() {
     CommitRecord* rec = nullptr;
     if (!commits_.empty() && (commits_.back().pending_end_hi < 0 || x < commits_.back().pending_end_hi))
       rec = &commits_.back();
-    if (rec && rec->window < 0 && x >= rec->armed_lo) {
+    if (rec && !rec->refused && rec->window < 0 && x >= rec->armed_lo) {
       if (c.bx == orbit_len - 25 + align || (c.orbit_err && c.bx == 0)) {
         if (x < rec->armed_hi) note("commit window start at crossing " + std::to_string(x) + " depends on the check time");
         rec->window = x;
@@ -642,16 +745,33 @@ void Model::prepare() {
         // cycle 6 of x_w + 23, so x_w + 24 is the first crossing to begin with it done.
         rec->load_done = x + kLoadCrossings + 1;
         active_bank_ = !active_bank_;
+
+        // Loader reads of the new active bank
+        int active = active_bank_ ? 1 : 0;
+        bool fails = false;
+        for (int w = 0; w < kBankWords; w++) {
+          if (upset_kind(active * 256 + w) == 2) fails = true;
+          read_upset(active * 256 + w, x, rec->load_done);
+        }
+        if (fails) {
+          rec->failed = x + std::min(std::max(stim_.load_fail_slot, 0), kLoadCrossings);
+          rec->load_done = -1;
+          rec->pending_end_lo = rec->failed;
+          rec->pending_end_hi = rec->failed + 2;
+          error_event(rec->failed, rec->failed + 2, kErrLoadFail);
+        }
       }
     }
-    if (rec && rec->window >= 0 && rec->boundary < 0 && c.bx == 0) {
+    if (rec && rec->window >= 0 && rec->boundary < 0 && c.bx == 0 && (rec->failed < 0 || x < rec->failed)) {
       rec->boundary = x;
       orbit_len = rec->orbit_len;
       align = rec->align;
       latency = rec->latency;
-      rec->first = std::max(rec->load_done, x + align);
-      rec->pending_end_lo = std::max(rec->first + 5, rec->load_done + 46);
-      rec->pending_end_hi = rec->pending_end_lo + 40;
+      if (rec->failed < 0) {
+        rec->first = std::max(rec->load_done, x + align);
+        rec->pending_end_lo = std::max(rec->first + 5, rec->load_done + 46);
+        rec->pending_end_hi = rec->pending_end_lo + 40;
+      }
     }
     c.orbit_len = static_cast<int16_t>(orbit_len);
     c.align = static_cast<int8_t>(align);
@@ -659,14 +779,29 @@ void Model::prepare() {
     c.sync = c.bx == orbit_len - 1;
 
     // Bank copy once the new set is loaded
-    if (rec && rec->pending_end_lo == x) bank_[active_bank_ ? 0 : 1] = bank_[active_bank_ ? 1 : 0];
+    if (rec && rec->first >= 0 && rec->pending_end_lo == x) {
+      int active = active_bank_ ? 1 : 0;
+      for (int w = 0; w < kBankWords; w++) {
+        if (upset_kind(active * 256 + w) == 2) note("double error in the active bank during the copy");
+        read_upset(active * 256 + w, rec->load_done, rec->pending_end_hi);
+        clear_upset((1 - active) * 256 + w, x);
+      }
+      bank_[1 - active] = bank_[active];
+    }
 
-    // Backdoor and register writes
+    // Backdoor writes, SRAM upsets and register writes
+    scrub(x);
     if (backdoor.count(x)) {
       for (const BackdoorWrite* write : backdoor[x]) {
         if (pending_state(x, x) != 0 && rec && rec->window >= 0) note("backdoor write during a commit copy");
-        for (const auto& word : write->words) bank_[write->bank][word.first] = word.second;
+        for (const auto& word : write->words) {
+          bank_[write->bank][word.first] = word.second;
+          clear_upset(write->bank * 256 + word.first, x);
+        }
       }
+    }
+    if (sram_flips.count(x)) {
+      for (const SramFlip* flip : sram_flips[x]) flip_sram(*flip, x);
     }
     if (writes.count(x)) {
       for (const RegWrite* write : writes[x]) apply_write(*write, x);
@@ -677,6 +812,11 @@ void Model::prepare() {
   // Frames of each commit
   bool set_id = false;
   for (const CommitRecord& rec : commits_) {
+    if (rec.failed >= 0) {
+      for (int r = std::max(0, rec.window - 2); r < rec.failed - 2 && r < total; r++) timebase_[r].reload = true;
+      for (int r = std::max(0, rec.failed - 2); r < total; r++) timebase_[r].weight_set = -1;
+      continue;
+    }
     if (rec.window < 0 || rec.first < 0) continue;
     for (int r = std::max(0, rec.window - 2); r < rec.first && r < total; r++) timebase_[r].reload = true;
     set_id = !set_id;
@@ -697,9 +837,49 @@ void Model::prepare() {
     c.loaded = false;
     for (const CommitRecord& rec : commits_) {
       if (rec.first >= 0 && x >= rec.first) c.loaded = true;
-      if (x >= rec.armed_hi && (rec.window < 0 || x < rec.window) && x > rec.landed_hi) {
+      if (rec.failed >= 0 && x >= rec.failed) c.loaded = false;
+      if (!rec.refused && x >= rec.armed_hi && (rec.window < 0 || x < rec.window) && x > rec.landed_hi) {
         c.commit_state = 2;
         c.commit_known = true;
+      }
+    }
+  }
+  ring_repairs();
+}
+
+// RING REPAIRS
+// A word that fails parity in MAC cycle m of a slot is repaired in cycle m of
+// the next slot. When the bank swap of a commit falls in between, the
+// repair may be dropped, and the word then fails once more in the next slot.
+void Model::ring_repairs() {
+  for (const RingFlip& flip : stim_.flips) {
+    int m = flip.mac_cycle;
+    int slot = m < 4 ? flip.read_crossing + 1 : flip.read_crossing + 2;
+    for (int pass = 0; pass < 2; pass++) {
+      int frame = m < 4 ? slot - 1 : slot - 2;
+      if (frame < 0 || frame >= timebase_size()) break;
+      ring_flagged_[frame] = true;
+      int set = timebase_[frame].weight_set;
+      if (set >= 0 && flip.bit < 6) {
+        int value = lane_weight(sets_[set], flip.lane, m);
+        ring_faults_[frame].push_back({flip.lane, m, sign6_value((value & 0x3F) ^ (1 << flip.bit))});
+      }
+      int64_t use = int64_t(slot) * kSlotCycles + 7 + m;
+      int delivery = static_cast<int>((use + kSlotCycles) / kSlotCycles);
+      const CommitRecord* swap = nullptr;
+      for (const CommitRecord& rec : commits_) {
+        int64_t at = int64_t(rec.window) * kSlotCycles;
+        if (rec.window >= 0 && at > use && at <= use + kSlotCycles) swap = &rec;
+      }
+      if (!swap || !flip.dropped) {
+        counter_event(kCntRingRepair, delivery);
+        break;
+      }
+      slot++;
+      if (slot >= swap->window) {
+        // The loader may rewrite the word before it is used again
+        counter_span(kCntRingRepair, delivery, delivery + 2, 0, 1);
+        break;
       }
     }
   }
@@ -895,16 +1075,9 @@ Frame Model::build_frame(int r) {
   if (stamp_event) counter_event(kCntStamp, r);
 
   std::vector<WeightFault> faults;
-  bool weight_err = false;
-  for (const RingFlip& flip : stim_.flips) {
-    if (flip.read_crossing != r) continue;
-    counter_event(kCntRingRepair, r + 3);
-    weight_err = true;
-    if (c.weight_set >= 0 && flip.bit < 6) {
-      int value = lane_weight(sets_[c.weight_set], flip.lane, flip.mac_cycle);
-      faults.push_back({flip.lane, flip.mac_cycle, sign6_value((value & 0x3F) ^ (1 << flip.bit))});
-    }
-  }
+  bool weight_err = ring_flagged_.count(r) != 0;
+  auto hit = ring_faults_.find(r);
+  if (hit != ring_faults_.end()) faults = hit->second;
 
   if (s < 0) {
     frame.status = kEmpty;
@@ -919,7 +1092,11 @@ Frame Model::build_frame(int r) {
   // NOT_LOADED and RELOAD are never set together: an unloaded convolution
   // slot gives NOT_LOADED, any other frame touching the window RELOAD
   if (not_loaded && reload) {
-    bool conv_unloaded = r + 1 < commits_.front().window;
+    int window = commits_.front().window;
+    for (const CommitRecord& rec : commits_) {
+      if (rec.window >= 0 && rec.window - 2 <= r) window = rec.window;
+    }
+    bool conv_unloaded = r + 1 < window;
     not_loaded = conv_unloaded;
     reload = !conv_unloaded;
   }
@@ -1150,24 +1327,28 @@ void Model::counter_range(int counter, int a, int b, uint32_t* lo, uint32_t* hi)
       last = &clear;
     }
   }
-  auto count = [&](int from_exclusive, int to_inclusive) {
-    uint32_t n = 0;
+  auto count = [&](int from_exclusive, int to_inclusive, bool upper) {
+    uint64_t n = 0;
     for (int e : counter_events_[counter]) {
       if (e > from_exclusive && e <= to_inclusive) n++;
     }
-    return std::min<uint32_t>(n, 0xFFFF);
+    for (const CounterSpan& span : counter_spans_[counter]) {
+      if (upper && span.hi > from_exclusive && span.lo <= to_inclusive) n += span.max;
+      if (!upper && span.lo > from_exclusive && span.hi <= to_inclusive) n += span.min;
+    }
+    return static_cast<uint32_t>(std::min<uint64_t>(n, 0xFFFF));
   };
   if (!last) {
-    *lo = count(INT_MIN, a - 1);
-    *hi = count(INT_MIN, b);
+    *lo = count(INT_MIN, a - 1, false);
+    *hi = count(INT_MIN, b, true);
     return;
   }
-  *lo = count(last->second, a - 1);
+  *lo = count(last->second, a - 1, false);
   if (last->second >= a) {
     *lo = 0;
-    *hi = count(before ? before->first - 1 : INT_MIN, b);
+    *hi = count(before ? before->first - 1 : INT_MIN, b, true);
   } else {
-    *hi = count(last->first - 1, b);
+    *hi = count(last->first - 1, b, true);
   }
 }
 
@@ -1203,6 +1384,9 @@ Expected Model::predict_byte(uint16_t addr, int x) const {
     for (const CommitRecord& rec : commits_) {
       if (rec.window >= 0 && x >= rec.window - 1 && x <= rec.window + 1) e.mask &= static_cast<uint8_t>(~0x08);
       if (rec.first >= 0 && x >= rec.window && x <= rec.first + 6) e.mask &= static_cast<uint8_t>(~0x12);
+      // A failed load may or may not leave the banks swapped
+      if (rec.failed >= 0 && x >= rec.window - 1) e.mask &= static_cast<uint8_t>(~0x08);
+      if (rec.failed >= 0 && x >= rec.failed - 1 && x <= rec.failed + 3) e.mask &= static_cast<uint8_t>(~0x02);
     }
     if (x < init_done_) e.mask &= static_cast<uint8_t>(~0x20);
   } else if (addr == 0x04) {
@@ -1248,6 +1432,10 @@ Expected Model::predict_byte(uint16_t addr, int x) const {
       value = &entry.second;
     }
     e.value = (*value)[addr - 0x200];
+    for (const auto& entry : window_mask_history_) {
+      if (entry.first > x) break;
+      e.mask = entry.second[addr - 0x200];
+    }
     if (addr == 0x20B) {
       for (const auto& entry : wstatus_mask_history_) {
         if (entry.first > x) break;

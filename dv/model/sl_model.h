@@ -30,6 +30,10 @@ constexpr int kCounters = 20;
 constexpr int kReloadWindow = 25;
 constexpr int kLoadCrossings = 23;
 constexpr int kMinOrbit = 64;
+constexpr int kSramWords = 512;
+// No scrub period is specified. A single SRAM error is taken to be written
+// back within this many crossings, and tests read nothing of the word before.
+constexpr int kScrubCrossings = 160;
 constexpr uint32_t kSyncWord = 0x25C31E5Bu;
 
 enum Status : uint16_t {
@@ -213,6 +217,13 @@ struct RingFlip {
   int lane = 0;
   int mac_cycle = 0;
   int bit = 6;  // 6 is the parity bit
+  bool dropped = false;  // outcome when a bank swap falls between the repair read and its delivery
+};
+
+struct SramFlip {
+  int crossing = 0;
+  int address = 0;  // SRAM address, bit 8 is the bank
+  int bit = 0;      // 0 to 63 in the data macro, 64 to 71 for check-byte bits 0 to 7
 };
 
 struct Stimulus {
@@ -225,6 +236,8 @@ struct Stimulus {
   std::vector<RegRead> reads;
   std::vector<BackdoorWrite> backdoor;
   std::vector<RingFlip> flips;
+  std::vector<SramFlip> sram_flips;
+  int load_fail_slot = 0;                      // loader slot, counted from x_w, that meets a double error
   std::vector<int> phase_errors;               // crossings with a marker glitch
   bool keep_traces = false;
 };
@@ -264,6 +277,8 @@ struct CommitRecord {
   int align = 8;
   int orbit_len = 3564;
   int set = -1;
+  bool refused = false;  // COMMIT_SRAM
+  int failed = -1;       // crossing of the loader slot that met a double error
 };
 
 struct Expected {
@@ -347,12 +362,30 @@ class Model {
     bool maybe;
   };
 
+  struct CounterSpan {
+    int lo;
+    int hi;
+    uint32_t min;
+    uint32_t max;
+  };
+
   // Control path
   void apply_write(const RegWrite& write, int x);
   void commit_request(const RegWrite& write, int x);
   int pending_state(int lo, int hi) const;  // 0 no, 1 yes, -1 unknown
   void error_event(int lo, int hi, uint8_t bits, bool maybe = false);
   void counter_event(int counter, int x) { counter_events_[counter].push_back(x); }
+  void counter_span(int counter, int lo, int hi, uint32_t min, uint32_t max) {
+    counter_spans_[counter].push_back({lo, hi, min, max});
+  }
+
+  // Weight SRAM upsets
+  int upset_kind(int address) const;  // 0 clean, 1 single, 2 double
+  void flip_sram(const SramFlip& flip, int x);
+  void clear_upset(int address, int x);
+  void read_upset(int address, int lo, int hi);
+  void scrub(int x);
+  void ring_repairs();
 
   // Datapath
   void lane_drop(Lane& lane);
@@ -387,6 +420,13 @@ class Model {
   std::vector<std::pair<int, int>> error_clears_;
   std::vector<ErrorEvent> error_events_;
   std::array<std::vector<int>, kCounters> counter_events_;
+  std::array<std::vector<CounterSpan>, kCounters> counter_spans_;
+  std::map<int, std::vector<int>> upsets_;  // SRAM address, flipped macro bits
+  std::map<int, int> upset_since_;          // crossing of the upset's present kind
+  std::map<int, std::vector<WeightFault>> ring_faults_;
+  std::map<int, bool> ring_flagged_;
+  std::array<uint8_t, 12> window_mask_{};
+  std::vector<std::pair<int, std::array<uint8_t, 12>>> window_mask_history_;
   std::array<std::array<uint64_t, 256>, 2> bank_{};
   std::map<int, std::vector<std::pair<uint16_t, uint8_t>>> lane_ops_;
   bool active_bank_ = false;

@@ -205,6 +205,7 @@ Model Segment::preview() const {
 struct Harness::Variant {
   std::unique_ptr<Model> model;
   int landing = -1;
+  int alternative = 0;
   int mismatches = 0;
   std::vector<std::string> log;
   std::vector<std::string> register_log;
@@ -342,25 +343,36 @@ bool Harness::run_segment(size_t index) {
     const I2cByte& byte = seg.i2c.bytes()[op.data_byte];
     for (int x = crossing_of(byte.rise[7]); x <= crossing_of(byte.fall[8] + kLandMargin) + 1; x++) landings.push_back(x);
   }
+  std::vector<std::function<void(Stimulus&)>> alternatives = seg.alternatives;
+  if (alternatives.empty()) alternatives.push_back([](Stimulus&) {});
   for (int landing : landings) {
-    Variant variant;
-    Stimulus stim = seg.stim;
-    if (landing >= 0) {
-      const I2cOp& op = seg.i2c.ops()[seg.free_write_op];
-      for (RegWrite& write : stim.writes) {
-        for (size_t i = 0; i < op.data.size(); i++) {
-          if (write.addr == op.addr + i && write.lo <= landing && landing <= write.hi + 1) write.at = landing;
+    for (size_t a = 0; a < alternatives.size(); a++) {
+      Variant variant;
+      Stimulus stim = seg.stim;
+      if (landing >= 0) {
+        const I2cOp& op = seg.i2c.ops()[seg.free_write_op];
+        for (RegWrite& write : stim.writes) {
+          for (size_t i = 0; i < op.data.size(); i++) {
+            if (write.addr == op.addr + i && write.lo <= landing && landing <= write.hi + 1) write.at = landing;
+          }
         }
       }
+      alternatives[a](stim);
+      variant.model = std::make_unique<Model>(stim);
+      variant.model->prepare();
+      variant.landing = landing;
+      variant.alternative = static_cast<int>(a);
+      variants.push_back(std::move(variant));
     }
-    variant.model = std::make_unique<Model>(stim);
-    variant.model->prepare();
-    variant.landing = landing;
-    variants.push_back(std::move(variant));
   }
   Model& lead = *variants[0].model;
-  for (const std::string& problem : lead.problems()) fail("stimulus ambiguity: " + problem);
-  if (!lead.problems().empty()) return false;
+  bool clear = true;
+  for (const Variant& v : variants) {
+    for (const std::string& problem : v.model->problems()) fail("stimulus ambiguity: " + problem);
+    clear = clear && v.model->problems().empty();
+    if (!clear) break;
+  }
+  if (!clear) return false;
 
   // Reset and first slot
   const int marker_phase = 5;
@@ -390,6 +402,10 @@ bool Harness::run_segment(size_t index) {
   }
   std::map<int64_t, std::vector<const BackdoorWrite*>> backdoor_at;
   for (const BackdoorWrite& write : seg.stim.backdoor) backdoor_at[c0 + int64_t(write.crossing) * kSlotCycles + 3].push_back(&write);
+  std::map<int64_t, std::vector<const SramFlip*>> sram_flips_at;
+  for (const SramFlip& flip : seg.stim.sram_flips) sram_flips_at[c0 + int64_t(flip.crossing) * kSlotCycles + 3].push_back(&flip);
+  std::map<int64_t, std::vector<const SramCheck*>> sram_checks_at;
+  for (const SramCheck& check : seg.sram_checks) sram_checks_at[c0 + int64_t(check.crossing) * kSlotCycles + 3].push_back(&check);
   std::map<int64_t, std::vector<const RingFlip*>> flips_at;
   for (const RingFlip& flip : seg.stim.flips) {
     int64_t use = flip.mac_cycle < 4 ? c0 + int64_t(flip.read_crossing + 1) * kSlotCycles + 7 + flip.mac_cycle
@@ -754,6 +770,30 @@ bool Harness::run_segment(size_t index) {
         }
       }
     }
+    auto sf = sram_flips_at.find(cycle_);
+    if (sf != sram_flips_at.end()) {
+      for (const SramFlip* flip : sf->second) {
+        if (flip->bit < 64) {
+          backdoor.data[flip->address >> 8][flip->address & 0xFF] ^= uint64_t(1) << flip->bit;
+        } else {
+          backdoor.check[flip->address] ^= static_cast<uint8_t>(1u << (flip->bit - 64));
+        }
+      }
+    }
+    auto sc = sram_checks_at.find(cycle_);
+    if (sc != sram_checks_at.end()) {
+      for (const SramCheck* check : sc->second) {
+        uint64_t data = backdoor.data[check->address >> 8][check->address & 0xFF];
+        uint8_t code = backdoor.check[check->address];
+        uint8_t expected = secded72_check_byte(secded72_encode(check->data));
+        if (data != check->data || code != expected) {
+          snprintf(text, sizeof text,
+                   "crossing %d: SRAM word 0x%03X holds 0x%016" PRIX64 "/0x%02X, expected 0x%016" PRIX64 "/0x%02X", x,
+                   check->address, data, code, check->data, expected);
+          fail(text);
+        }
+      }
+    }
     auto fl = flips_at.find(cycle_);
     if (fl != flips_at.end()) {
       for (const RingFlip* flip : fl->second) {
@@ -828,8 +868,8 @@ bool Harness::run_segment(size_t index) {
   }
   Variant& chosen = variants[best];
   if (variants.size() > 1) {
-    snprintf(text, sizeof text, "segment %zu: closest register landing at crossing %d of %zu candidates", index,
-             chosen.landing, variants.size());
+    snprintf(text, sizeof text, "segment %zu: closest model is landing %d, alternative %d, of %zu candidates", index,
+             chosen.landing, chosen.alternative, variants.size());
     messages_.push_back(text);
   }
   if (chosen.mismatches) {

@@ -103,6 +103,12 @@ struct MarkerGlitch {
   int cycle;
 };
 
+struct SramCheck {
+  int crossing;
+  int address;
+  uint64_t data;  // the macros must hold this word and its check byte
+};
+
 struct Segment {
   Segment();
   Stimulus stim;
@@ -115,6 +121,9 @@ struct Segment {
   bool first_cycle_access = false;  // strobe on every link and an ORBIT_START code in the release cycle
   std::string dump;           // file for latent codes and accumulators, empty for none
   std::vector<int> window_checks;  // I2C ops whose written words are compared with the SRAM macros
+  std::vector<SramCheck> sram_checks;
+  // One model per open outcome, and the closest one is kept
+  std::vector<std::function<void(Stimulus&)>> alternatives;
 
   // Plan building, in crossings of this segment
   void set_fcmd(int crossing, uint8_t code);

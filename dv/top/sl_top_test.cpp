@@ -339,6 +339,255 @@ std::vector<Segment> use_case_4(uint64_t seed, int i2c_words) {
 std::vector<Segment> test_uc4(uint64_t seed) { return use_case_4(seed, 2); }
 std::vector<Segment> test_uc4_full(uint64_t seed) { return use_case_4(seed, kBankWords); }
 
+// WEIGHT COMMITS AND UPSETS
+int last_op(const Segment& seg) { return static_cast<int>(seg.i2c.ops().size()) - 1; }
+
+int shadow_bank(const Segment& seg, int crossing) { return seg.preview().timebase(crossing).active_bank ? 0 : 1; }
+
+// The COMMIT write starts at the first crossing from the one given at which
+// the model can tell the window crossing whatever the landing crossing.
+CommitRecord place_commit(Segment& seg, int crossing) {
+  for (int start = crossing; start < crossing + 400; start += 4) {
+    Segment trial = seg;
+    trial.write(start, 0x0002, {0x01});
+    Model preview = trial.preview();
+    if (preview.problems().empty()) {
+      seg = trial;
+      return preview.commits().back();
+    }
+  }
+  return CommitRecord{};
+}
+
+std::vector<Segment> unbuilt(const char* why) {
+  printf("  %s\n", why);
+  return {};
+}
+
+CommitRecord commit_weights(Segment& seg, int crossing, const Weights& weights) {
+  backdoor_weights(seg, crossing, shadow_bank(seg, crossing), weights);
+  return place_commit(seg, crossing);
+}
+
+std::vector<uint8_t> window_write(int address, uint64_t word) {
+  std::vector<uint8_t> bytes;
+  for (int b = 0; b < 8; b++) bytes.push_back(static_cast<uint8_t>(word >> (8 * b)));
+  bytes.push_back(static_cast<uint8_t>(address));
+  bytes.push_back(static_cast<uint8_t>(address >> 8));
+  bytes.push_back(0x01);
+  return bytes;
+}
+
+int window_read(Segment& seg, int crossing, int address) {
+  int op = seg.write(crossing, 0x0208, {static_cast<uint8_t>(address), static_cast<uint8_t>(address >> 8), 0x02});
+  return seg.read(seg.op_done(op), 0x0200, 12);
+}
+
+Segment traffic_setup(uint64_t seed, Setup& setup, int* traffic) {
+  Segment seg;
+  setup = random_setup(seed, 12, 4, 128);
+  seg.stim.links = mixed_links(seed + 2, 3);
+  seg.stim.data = showers(seed + 3);
+  int steady = standard_setup(seg, setup);
+  clear_all(seg, steady);
+  *traffic = seg.op_done(last_op(seg)) + 10;
+  return seg;
+}
+
+// Ring parity failures around three commits: in the swap's slot after the
+// swap, in the first frame of the new set, in the slot before the swap's slot
+// and in the swap's slot before the swap. A repair read before the swap and
+// delivered after it may be dropped, and both outcomes are model variants.
+std::vector<Segment> test_ring_commit(uint64_t seed) {
+  Setup setup;
+  int at = 0;
+  Segment seg = traffic_setup(seed, setup, &at);
+
+  CommitRecord rec = commit_weights(seg, at, random_weights(seed + 20));
+  if (rec.first < 0) return unbuilt("no commit placement found");
+  add_flip(seg, rec.window - 3, 14 * 4 + 6, 8, 2);
+  add_flip(seg, rec.first, 9 * 13 + 4, 2, 4);
+  add_flip(seg, rec.first, 14 * 11 + 3, 6, 6);
+  int op = seg.read(rec.pending_end_hi + 2, 0x0316, 2);  // counter 11
+
+  rec = commit_weights(seg, seg.op_done(op) + 10, random_weights(seed + 21));
+  if (rec.first < 0) return unbuilt("no commit placement found");
+  add_flip(seg, rec.window - 4, 14 * 8 + 1, 7, 3);
+  int before = static_cast<int>(seg.stim.flips.size()) - 1;
+  op = seg.read(rec.pending_end_hi + 2, 0x0316, 2);
+
+  rec = commit_weights(seg, seg.op_done(op) + 10, random_weights(seed + 22));
+  if (rec.first < 0) return unbuilt("no commit placement found");
+  add_flip(seg, rec.window - 2, 9 * 20 + 7, 1, 0);
+  int inside = static_cast<int>(seg.stim.flips.size()) - 1;
+  op = seg.read(rec.pending_end_hi + 2, 0x0316, 2);
+  seg.stim.crossings = seg.op_done(op) + 10;
+
+  for (int choice = 0; choice < 4; choice++) {
+    seg.alternatives.push_back([=](Stimulus& stim) {
+      stim.flips[before].dropped = choice & 1;
+      stim.flips[inside].dropped = choice & 2;
+    });
+  }
+  return {seg};
+}
+
+// Single SRAM errors during traffic, in a data bit and a check bit of the
+// active bank and a data bit of the shadow bank. Each is written back by the
+// scrubber and counted once.
+std::vector<Segment> test_sram_scrub(uint64_t seed) {
+  Setup setup;
+  int at = 0;
+  Segment seg = traffic_setup(seed, setup, &at);
+  int active = 1 - shadow_bank(seg, at);
+  auto words = bank_words(setup.weights);
+  Random random(seed + 30);
+  int a = random.range(0, 100);
+  int b = random.range(101, 200);
+  int c = random.range(0, kBankWords - 1);
+  seg.stim.sram_flips.push_back({at, active * 256 + a, random.range(0, 63)});
+  seg.stim.sram_flips.push_back({at, active * 256 + b, 64 + random.range(0, 7)});
+  seg.stim.sram_flips.push_back({at, (1 - active) * 256 + c, random.range(0, 63)});
+
+  int clean = at + kScrubCrossings;
+  seg.sram_checks.push_back({clean, active * 256 + a, words[a]});
+  seg.sram_checks.push_back({clean, active * 256 + b, words[b]});
+  seg.sram_checks.push_back({clean, (1 - active) * 256 + c, words[c]});
+  int op = seg.read(clean, 0x030E, 4);  // counters 7 and 8
+  op = window_read(seg, seg.op_done(op), (1 - active) * 256 + c);
+  op = window_read(seg, seg.op_done(op), active * 256 + b);
+  op = seg.read(seg.op_done(op), 0x030E, 4);
+  seg.stim.crossings = seg.op_done(op) + 10;
+  return {seg};
+}
+
+// A double error in the shadow bank refuses the next COMMIT with
+// COMMIT_SRAM. A window read reports the error, a window write replaces the
+// word and the same set then commits.
+std::vector<Segment> test_commit_sram(uint64_t seed) {
+  Setup setup;
+  int at = 0;
+  Segment seg = traffic_setup(seed, setup, &at);
+  Weights next = random_weights(seed + 40);
+  auto words = bank_words(next);
+  int shadow = shadow_bank(seg, at);
+  backdoor_weights(seg, at, shadow, next);
+  Random random(seed + 41);
+  int w = random.range(0, kBankWords - 1);
+  int address = shadow * 256 + w;
+  seg.stim.sram_flips.push_back({at + 1, address, random.range(0, 63)});
+  seg.stim.sram_flips.push_back({at + 1, address, 64 + random.range(0, 7)});
+  seg.write(at + 2, 0x0002, {0x01});
+  CommitRecord rec = seg.preview().commits().back();
+  if (!rec.refused) return unbuilt("the commit is not refused");
+
+  int op = seg.read(rec.armed_hi + 2, 0x0003, 3);  // STATUS, COMMIT_STATE, ERROR
+  op = seg.read(seg.op_done(op), 0x030E, 4);
+  op = window_read(seg, seg.op_done(op), address);
+  op = seg.write(seg.op_done(op), 0x0200, window_write(address, words[w]));
+  seg.window_checks.push_back(op);
+  op = seg.read(seg.op_done(op), 0x030E, 4);
+  clear_all(seg, seg.op_done(op));
+
+  CommitRecord again = place_commit(seg, seg.op_done(last_op(seg)));
+  if (again.first < 0) return unbuilt("no placement found for the second commit");
+  op = seg.read(again.pending_end_hi + 2, 0x0003, 3);
+  op = seg.read(seg.op_done(op), 0x030E, 4);
+  seg.stim.crossings = std::max(seg.op_done(op), again.first + 200) + 10;
+  return {seg};
+}
+
+// A double error that appears in the shadow bank after the check and before
+// the window makes the load fail. Frames turn NOT_LOADED, ERROR shows
+// LOAD_FAIL and shadow writes are taken again. The set, rewritten into both
+// banks, then commits. The slot in which the loader meets the word is not
+// specified, so every slot of the load is a model variant.
+std::vector<Segment> test_load_fail(uint64_t seed) {
+  Setup setup;
+  int at = 0;
+  Segment seg = traffic_setup(seed, setup, &at);
+  Weights next = random_weights(seed + 50);
+  int shadow = shadow_bank(seg, at);
+  CommitRecord rec = commit_weights(seg, at, next);
+  if (rec.window < 0 || rec.window - 2 <= rec.armed_hi) return unbuilt("no gap between check and window");
+
+  Random random(seed + 51);
+  int address = shadow * 256 + random.range(0, kBankWords - 1);
+  int bit = random.range(0, 63);
+  seg.stim.sram_flips.push_back({rec.window - 2, address, bit});
+  seg.stim.sram_flips.push_back({rec.window - 2, address, (bit + 1 + random.range(0, 62)) % 64});
+  rec = seg.preview().commits().back();
+  if (rec.failed < 0) return unbuilt("the load does not fail");
+
+  int shift = (setup.config.dense_shift + 1) & 0x0F;
+  int op = seg.write(rec.failed + kLoadCrossings, 0x0016, {static_cast<uint8_t>(shift)});
+  op = seg.read(seg.op_done(op), 0x0003, 3);
+  op = seg.read(seg.op_done(op), 0x0016, 1);
+  op = seg.read(seg.op_done(op), 0x030E, 4);
+
+  int again_at = seg.op_done(op) + 5;
+  backdoor_weights(seg, again_at, 0, next);
+  backdoor_weights(seg, again_at, 1, next);
+  CommitRecord again = place_commit(seg, again_at + 1);
+  if (again.first < 0) return unbuilt("no placement found for the second commit");
+  op = seg.read(again.pending_end_hi + 2, 0x0003, 3);
+  seg.stim.crossings = std::max(seg.op_done(op), again.first + 200) + 10;
+
+  for (int slot = 0; slot <= kLoadCrossings; slot++)
+    seg.alternatives.push_back([slot](Stimulus& stim) { stim.load_fail_slot = slot; });
+  return {seg};
+}
+
+// A COMMIT, then a window write, as the first I2C transfer after rst_n rises
+// (the SRAM holds the zero words of its initialization), and a COMMIT landing
+// next to the crossing after a LINK_RESET.
+std::vector<Segment> test_reset_commit(uint64_t seed) {
+  Setup setup;
+  int at = 0;
+  Segment first = traffic_setup(seed, setup, &at);
+  backdoor_weights(first, at, shadow_bank(first, at), random_weights(seed + 60));
+  place_commit(first, at);
+  int commit = last_op(first);
+
+  // The specification places the landing only between the last data bit and
+  // the ACK, so the code goes where the target has just sampled that bit.
+  const I2cByte& byte = first.i2c.bytes()[first.i2c.ops()[commit].data_byte];
+  first.set_fcmd(crossing_of(byte.rise[7] + 30) - 1, kFcmdLinkReset);
+  first.free_write_op = commit;
+  CommitRecord rec = first.preview().commits().back();
+  if (rec.first < 0) return unbuilt("no commit placement found");
+  int op = first.read(rec.pending_end_hi + 2, 0x0003, 3);
+  first.stim.crossings = std::max(first.op_done(op), rec.first + 200) + 10;
+  first.end_cycle = 4;
+
+  Segment second;
+  second.reset_low = 25;
+  second.first_cycle_access = true;
+  second.stim.links = first.stim.links;
+  second.stim.data = first.stim.data;
+  second.write(-2, 0x0002, {0x01});  // starts in the release cycle
+  if (second.preview().commits().empty()) return {};
+  rec = second.preview().commits().back();
+  if (rec.first < 0) return unbuilt("no commit placement found");
+  op = second.read(rec.pending_end_hi + 2, 0x0003, 3);
+  second.stim.crossings = std::max(second.op_done(op), rec.first + 200) + 10;
+  second.end_cycle = 4;
+
+  Segment third;
+  third.reset_low = 25;
+  third.first_cycle_access = true;
+  third.stim.links = first.stim.links;
+  third.stim.data = first.stim.data;
+  Random random(seed + 61);
+  int word = random.range(0, kBankWords - 1);
+  op = third.write(-2, 0x0200, window_write(256 + word, random.next()));
+  third.window_checks.push_back(op);
+  op = third.read(third.op_done(op), 0x0200, 12);
+  op = window_read(third, third.op_done(op), word);
+  third.stim.crossings = third.op_done(op) + 70;
+  return {first, second, third};
+}
+
 // Use case 3 support: a case directory holds the network and the crossings
 bool load_case(const std::string& dir, Setup& setup, std::vector<std::array<uint8_t, kChannels>>& crossings,
                std::string* error) {
@@ -517,10 +766,15 @@ static bool model_self_check() {
   config.norm_scale = 8;
   out = run_encoder(value, zero, config);
   expect(out.feature[5] == 255, "single channel clamps at k = 8");
-  value[6] = 3 * 1024;  // S = 4096, e = 12, m = 128, R = 256
+  value[6] = 3 * 1024;  // S = 4096, e = 12, m = 2048, R = 16380
   config.norm_scale = 4;
   out = run_encoder(value, zero, config);
   expect(out.feature[5] == 4 && out.feature[6] == 12, "two channels at k = 4");
+  value.fill(0);
+  value[0] = value[1] = value[2] = 64;  // S = 192, m = 3072, R = 10921, 128 / 3 rounds up
+  config.norm_scale = 7;
+  out = run_encoder(value, zero, config);
+  expect(out.feature[0] == 43 && out.feature[2] == 43, "three equal channels round to nearest");
 
   // Convolution and dense arithmetic on one hand-worked case
   Weights w;
@@ -533,7 +787,7 @@ static bool model_self_check() {
   config.conv_bias[0] = 5;
   config.dense_bias[0] = -2;
   value.fill(0);
-  value[0] = 64;  // S = 128, e = 7, R = 256, f = 128
+  value[0] = 64;  // S = 128, e = 7, m = 2048, f = 128
   value[5] = 64;  // row 1, column 1
   out = run_encoder(value, w, config);
   expect(out.feature[0] == 128 && out.feature[5] == 128, "features of two equal channels");
@@ -575,6 +829,11 @@ int main(int argc, char** argv) {
       {"reset_counter", test_reset_counter},
       {"uc4", test_uc4},
       {"uc4_full", test_uc4_full},
+      {"ring_commit", test_ring_commit},
+      {"sram_scrub", test_sram_scrub},
+      {"commit_sram", test_commit_sram},
+      {"load_fail", test_load_fail},
+      {"reset_commit", test_reset_commit},
   };
   if (argc < 2) {
     printf("usage: %s <test> [seed] [+verilator+...]\n", argv[0]);

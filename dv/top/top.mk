@@ -1,10 +1,15 @@
 # Top-level testbench: reference model, harness and tests of sl_top.
 TOP_BUILD := $(BUILD)/top
-TOP_SEED ?= 1
+TOP_SEEDS ?= 1 2 3
+TOP_SEED ?= $(firstword $(TOP_SEEDS))
 TOP_SOURCES := $(abspath dv/top/sl_top_test.cpp dv/top/sl_harness.cpp dv/model/sl_model.cpp)
 TOP_CASES := $(sort $(notdir $(patsubst %/,%,$(dir $(wildcard dv/tests/cases/*/network.txt)))))
-TOP_TESTS ?= model_self uc1_l8_a3 uc1_l16 fast_commands inputs lock_loss orbit_min orbit_3564 orbit_4081 uc4_full \
-	reset_rst_n reset_link reset_counter uc4 $(addprefix case:,$(TOP_CASES))
+# Longest first, so that no long run starts at the end.
+TOP_TESTS ?= uc4_full uc1_l8_a3 uc1_l16 model_self fast_commands inputs lock_loss orbit_min orbit_3564 orbit_4081 \
+	reset_rst_n reset_link reset_counter uc4 ring_commit sram_scrub commit_sram load_fail reset_commit \
+	$(addprefix case:,$(TOP_CASES))
+# model_self draws nothing, so it runs on the first seed only.
+TOP_RUNS := $(foreach t,$(TOP_TESTS),$(if $(filter model_self,$(t)),$(t)@$(TOP_SEED),$(addprefix $(t)@,$(TOP_SEEDS))))
 TOP_SIM_F := $(if $(shell grep -s macros/sim.f rtl/sl.f),,-f rtl/macros/sim.f)
 VL_TOP_FLAGS := --cc --exe --build -O2 -j 4 --assert --x-assign unique --x-initial unique \
 	-Wno-fatal -Wno-lint -Wno-style
@@ -22,19 +27,24 @@ top-build:
 		$(TOP_SOURCES) -Mdir $(TOP_BUILD)/obj -o sl_top_test > $(TOP_BUILD)/build.log 2>&1 \
 		|| { tail -40 $(TOP_BUILD)/build.log; exit 1; }
 
-# Every test runs in its own process, TOP_JOBS at a time, and a crash or
-# time-out counts as a failure.
+# Every run is one test on one seed in its own process, TOP_JOBS at a time,
+# and a crash or time-out counts as a failure. The encoder cases dump their
+# accumulators for encoder-check on the first seed only.
 TOP_JOBS ?= 4
 
 top-test: top-build
 	@rm -f $(TOP_BUILD)/*.result
-	@printf '%s\n' $(TOP_TESTS) | xargs -P $(TOP_JOBS) -I{} sh -c '\
-		t="{}"; log=$(TOP_BUILD)/$$(echo $$t | tr ":" "_").log; \
-		if TOP_OUT=$(TOP_BUILD)/cases timeout 1800 $(TOP_BUILD)/obj/sl_top_test $$t $(TOP_SEED) \
-			+verilator+rand+reset+2 +verilator+seed+$(TOP_SEED) > $$log 2>&1 \
-			&& grep -qx "PASS $$t" $$log; then echo "PASS $$t" | tee $$log.result; \
-		else echo "FAIL $$t" | tee $$log.result; tail -n 25 $$log; fi'
-	@pass=$$(cat $(TOP_BUILD)/*.result 2>/dev/null | grep -c "^PASS"); \
-	fail=$$(( $(words $(TOP_TESTS)) - pass )); \
-	echo "$$pass passed, $$fail failed"; \
+	@start=$$(date +%s); \
+	printf '%s\n' $(TOP_RUNS) | xargs -P $(TOP_JOBS) -I{} sh -c '\
+		run="{}"; t=$${run%@*}; s=$${run##*@}; log=$(TOP_BUILD)/$$(echo $$t | tr ":" "_")_s$$s.log; \
+		out=$(TOP_BUILD)/cases; [ "$$s" = "$(TOP_SEED)" ] || out=$(TOP_BUILD)/seed$$s/cases; mkdir -p $$out; \
+		begin=$$(date +%s); \
+		if TOP_OUT=$$out timeout 1800 $(TOP_BUILD)/obj/sl_top_test $$t $$s \
+			+verilator+rand+reset+2 +verilator+seed+$$s > $$log 2>&1 \
+			&& grep -qx "PASS $$t" $$log; then r=PASS; else r=FAIL; fi; \
+		echo "$$r $$t seed $$s $$(( $$(date +%s) - begin )) s" | tee $$log.result; \
+		[ $$r = PASS ] || tail -n 25 $$log'; \
+	pass=$$(cat $(TOP_BUILD)/*.result 2>/dev/null | grep -c "^PASS"); \
+	fail=$$(( $(words $(TOP_RUNS)) - pass )); \
+	echo "$$pass passed, $$fail failed, $$(( $$(date +%s) - start )) s"; \
 	test $$fail -eq 0
