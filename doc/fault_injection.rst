@@ -235,10 +235,11 @@ are printed as ``LATENT`` and counted apart.
 Results
 -------
 
-The numbers below were measured with ``make -f dv/fi/fi.mk fi-full``, seed
-1, 10,000 flips per stimulus and four workers. The idle stimulus took
-151 s and the commit stimulus 174 s, each after an unflipped run of 10 s
-and 27 s. The whole target took 6 minutes, including an incremental build.
+The numbers below were measured with ``make fi-full FI_JOBS=3``, seed 1,
+10,000 flips per stimulus, on the RTL with the majority reset, the
+triplicated strobe register and the triplicated point-of-use report, and
+with the current counting rule. The idle stimulus took 322 s and the commit
+stimulus 353 s, each after an unflipped run of 17 s and 33 s.
 
 .. list-table::
    :header-rows: 1
@@ -250,52 +251,52 @@ and 27 s. The whole target took 6 minutes, including an incremental build.
      - Frames changed
      - Counted
    * - ``sl_tmr_reg`` copies
-     - 941
-     - 4,415
+     - 997
+     - 4,474
      - 0
      - 0
-     - 5,356
+     - 5,471
    * - Reset synchronizers
      - 1
-     - 1
+     - 0
      - 0
      - 0
      - 0
    * - Weight SRAM
-     - 4,013
-     - 1,923
-     - 1
+     - 3,962
+     - 1,938
      - 0
-     - 5,923
+     - 0
+     - 5,886
    * - Alignment buffers
-     - 874
-     - 476
+     - 888
+     - 475
      - 0
      - 0
-     - 262
+     - 274
    * - Delay line
-     - 349
-     - 174
+     - 307
+     - 200
      - 0
      - 0
-     - 68
+     - 88
    * - Crossing history
-     - 28
+     - 42
      - 17
      - 0
      - 0
-     - 34
+     - 43
    * - Weight rings
-     - 1,835
-     - 1,815
+     - 1,926
+     - 1,810
      - 0
-     - 2,731
-     - 3,616
+     - 2,827
+     - 3,702
    * - Datapath
-     - 1,959
-     - 1,179
+     - 1,877
+     - 1,086
      - 0
-     - 717
+     - 629
      - not checked
 
 The commit stimulus reached its target areas as follows. A flip is listed
@@ -310,7 +311,7 @@ for the area or uniformly.
      - Misses
      - Frames changed
    * - Commit state
-     - 861
+     - 865
      - 0
      - 0
    * - Loader and weight bus
@@ -318,11 +319,11 @@ for the area or uniformly.
      - 0
      - 0
    * - Weight rings during loading
-     - 893
+     - 892
      - 0
      - 9
    * - Active configuration at the switch
-     - 821
+     - 813
      - 0
      - 0
    * - I2C target
@@ -330,7 +331,7 @@ for the area or uniformly.
      - 0
      - 0
    * - I2C filters and register file
-     - 1,377
+     - 1,416
      - 0
      - 0
 
@@ -338,26 +339,11 @@ No flip slipped the latency, disturbed ``sda_oe``, changed a frame from
 protected state, changed more than one frame or left a register-file
 register different after a transfer. Every frame changed by a ring flip
 carried ``WEIGHT_ERR``. No flip left state behind, and no triplicated flip
-went uncounted.
-
-Of the triplicated flips, 22 were counted on more than one counter or
-twice, and all of them were explained by a register that took the bad
-copy. The widest case is the commit pulse ``u_timing.u_commit.u_pulse``.
-A flip of one of its copies is taken by ``u_frame.u_switch``,
-``u_mac.u_switch`` and ``u_norm.u_scale`` and adds one count each on
-counters 0, 2, 3 and 5.
-
-The one miss is a weight SRAM word counted three times. Bit 55 of word 11
-of bank 0, the bank of the new set, was flipped in cycle 9 of crossing
-14403, after the commit check and before the window. Counter 7 went up
-in crossing 14433, while the loader ran, and in crossings 14450 and 14454,
-while the copy ran. The loader and the copy both read the new bank, and a
-single error is counted on every corrected read until the scrubber writes
-the word back, so three counts agree with the specification. No frame was
-affected. The rule then allowed one or two counts, which did not foresee
-the copy read, so it was widened to four as the table above shows. We have
-not traced which port client made the third read, and ``fi-full`` has not
-been run again with the widened rule.
+went uncounted. Of the triplicated flips, 16 were counted on more than one
+counter or twice, and every one of them was explained by a register that
+took the bad copy. A uniform draw over all flops reached the six
+synchronizer flops only once, which is why the reset share below aims at
+them.
 
 The ``fi-ci`` target ran 4,000 flips (2,000 per stimulus) without a miss
 in 90 s, including an incremental build.
