@@ -94,6 +94,11 @@ synth:
 		| grep -oE 'g_copy\[[012]\]\.copy_q' | sort | uniq -c | tee $(SYN_DIR)/copies.txt
 	@test $$(awk '{print $$1}' $(SYN_DIR)/copies.txt | sort -u | wc -l) -eq 1
 	@test $$(wc -l < $(SYN_DIR)/copies.txt) -eq 3
+	@# The majority reset must be one majority cell of the three synchronized
+	@# resets, which cannot glitch when one input pulses alone.
+	@grep -B4 '\.Y(rst_vote_n)' $(SYN_DIR)/results/asap7/shoreline/base/1_2_yosys.v | head -1 | grep -q MAJ
+	@test $$(grep -B3 '\.Y(rst_vote_n)' $(SYN_DIR)/results/asap7/shoreline/base/1_2_yosys.v \
+		| grep -c 'rst_sync_n\[[012]\]') -eq 3
 
 include dv/top/top.mk
 include dv/fi/fi.mk
