@@ -144,7 +144,7 @@ Second review
      - serious
      - The reset synchronizers are kept as separate modules in synthesis,
        so every copy has its own reset net and cannot be merged. ``make
-       synth`` counts the copies left in the netlist (2,966 flops in each of
+       synth`` counts the copies left in the netlist (2,969 flops in each of
        the three). Upsets have not been injected into the netlist.
      - ``make synth``
    * - DR-19

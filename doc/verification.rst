@@ -203,7 +203,7 @@ build, so it left the table too, and a third redraw
 (``REDRAW_COUNT=1 REDRAW_SEED=shoreline-redraw-2``) added M33.
 
 - 23 are killed by their unit testbench.
-- 5 survive because they cannot change any output (loops running one past
+- 6 survive because they cannot change any output (loops running one past
   the last index, an initial value that is always overwritten, read views of
   unmapped addresses). ``dv/mutants/prove.py`` proves each equivalent to the
   original module with Yosys equivalence checking (``equiv_make``,
