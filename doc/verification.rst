@@ -179,3 +179,76 @@ which needs a ring repair during the copy.
 
 The target leaves out ``uc4_full``, whose 13 minutes under coverage added no
 line or branch over the other tests when measured.
+
+Gate-level simulation
+---------------------
+
+The targets in ``dv/gl`` run the netlist that ``make synth`` writes
+(``1_2_yosys.v``), with the ASAP7 cell models of the platform (the ``RVT``
+files and ``empty.v``) and the fakeram models of ``rtl/macros``. They find
+the triplicated flops by the cell names that synthesis gives them
+(``<register>.g_copy[k].copy_q[<bit>]``), so they follow the RTL without a
+list of nets. None of them is part of CI.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Simulator
+     - What it checks
+   * - ``gl-xstart``
+     - Icarus Verilog 13
+     - The netlist starts from X (no initial values), with ``out_strobe``
+       and ``sda_oe`` unknown before ``rst_n`` falls. Outputs are zero in
+       reset, and from the first slot on, for 40 crossings, ``out_strobe``,
+       ``sda_oe`` and the 12 status bits of ``out_data`` are known in every
+       cycle and ``out_strobe`` is high in cycle 0 of every crossing from 1.
+   * - ``gl-top``
+     - Verilator
+     - One test of the top-level harness on the netlist (``GL_TEST``,
+       ``smoke`` by default), every frame compared with the model.
+   * - ``gl-upset``
+     - Verilator
+     - ``GL_FLIPS`` (300) single flips into copies of the triplicated
+       registers through the harness, drawn in turn over every register,
+       during a commit of a second weight set and a register read over I2C.
+       Every frame is compared with the model, the copies must agree again
+       within two crossings, and a flip is applied only when every register
+       agrees.
+
+We keep one Verilator model for ``gl-top`` and ``gl-upset``. The state
+variable of every flop cell is made public (``dv/gl/sl_gl.vlt``), and the
+driver flips it between two clock edges. Verilator decodes the escaped
+instance names of the netlist, so the harness finds the SRAM macros under
+their RTL scope names. The weight rings and convolution sums are flattened
+into cells, so the harness asks for them only in tests that flip rings or
+dump sums. The tests that run on the netlist are therefore those without
+ring flips or encoder dumps.
+
+Results
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Result
+     - Time
+   * - ``gl-xstart``
+     - 440 cycles checked over 40 crossings, 39 frames, no unknown output.
+       The frames are empty with ``STAMP`` during the warm-up, then empty
+       with ``NOT_LOADED``.
+     - 55 s to compile, 189 s to run
+   * - ``gl-top``
+     - not run: the Verilator model was not built in the time available
+     - over 47 minutes of verilation, 8.2 GB
+   * - ``gl-upset``
+     - not run, same model
+     -
+
+Icarus runs the netlist at about 2.5 cycles per second on this machine, so
+a harness test of tens of thousands of cycles is out of its reach, and
+``gl-xstart`` ends before the weight store has finished its SRAM
+initialization. Verilator spends most of its time in its front end: a
+quarter of the netlist takes 90 seconds to lint, and the whole netlist did
+not finish linting in ten minutes.

@@ -242,7 +242,8 @@ struct Backdoor {
   uint8_t* check = nullptr;
   uint32_t* conv_sum = nullptr;
   std::vector<uint32_t*> rings;
-  bool ok = false;
+  bool ok = false;  // SRAM macros
+  bool rings_ok = false;
 };
 
 void* find_var(VerilatedContext* context, const std::string& scope_name, const char* var) {
@@ -268,8 +269,9 @@ Backdoor find_backdoor(VerilatedContext* context) {
   for (int q = 0; q < kGroups; q++)
     backdoor.rings.push_back(static_cast<uint32_t*>(
         find_var(context, "TOP.sl_top.u_mac.g_ring[" + std::to_string(q) + "].u_ring", "ring_q")));
-  backdoor.ok = backdoor.data[0] && backdoor.data[1] && backdoor.check && backdoor.conv_sum;
-  for (uint32_t* ring : backdoor.rings) backdoor.ok = backdoor.ok && ring;
+  backdoor.ok = backdoor.data[0] && backdoor.data[1] && backdoor.check;
+  backdoor.rings_ok = true;
+  for (uint32_t* ring : backdoor.rings) backdoor.rings_ok = backdoor.rings_ok && ring;
   return backdoor;
 }
 
@@ -371,8 +373,12 @@ bool Harness::run_segment(size_t index) {
   const int crossings = seg.stim.crossings;
   const int64_t end = c0 + int64_t(crossings) * kSlotCycles + (index + 1 < segments_.size() ? seg.end_cycle : 1);
 
+  // A synthesized netlist keeps the SRAM macros but has no ring or
+  // convolution-sum variables, so only tests that flip rings or dump sums need them.
   Backdoor backdoor = find_backdoor(context_.get());
-  if (!backdoor.ok) {
+  const bool rings_needed = !seg.stim.flips.empty();
+  const bool sum_needed = !seg.dump.empty();
+  if (!backdoor.ok || (rings_needed && !backdoor.rings_ok) || (sum_needed && !backdoor.conv_sum)) {
     fail("public SRAM, ring or convolution-sum variables not found");
     return false;
   }
