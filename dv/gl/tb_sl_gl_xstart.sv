@@ -75,7 +75,8 @@ module tb_sl_gl_xstart;
       longint t;
       longint crossing;
       longint slot_cycle;
-      logic   strobe_expected;
+      logic strobe_expected;
+      logic [StatusW+1:0] watched;
 
       @(negedge clk);
       t = cycle - first_slot;
@@ -95,7 +96,8 @@ module tb_sl_gl_xstart;
       if (t >= 0) begin
         strobe_expected = slot_cycle == 0 && crossing >= 1;
         checked++;
-        if ($isunknown({out_strobe, sda_oe, out_data[StatusLsb+:StatusW]})) begin
+        watched = {out_strobe, sda_oe, out_data[StatusLsb+:StatusW]};
+        if ($isunknown(watched)) begin
           $display("crossing %0d cycle %0d: unknown output (out_strobe %b sda_oe %b status %b)",
                    crossing, slot_cycle, out_strobe, sda_oe, out_data[StatusLsb+:StatusW]);
           errors++;
