@@ -228,6 +228,9 @@ ring flips or encoder dumps.
 Results
 ~~~~~~~
 
+The netlist came from ``make synth`` on the RTL of this branch, which took
+35 minutes here and reported 2,966 flops in each of the three copies.
+
 .. list-table::
    :header-rows: 1
 
@@ -238,13 +241,18 @@ Results
      - 440 cycles checked over 40 crossings, 39 frames, no unknown output.
        The frames are empty with ``STAMP`` during the warm-up, then empty
        with ``NOT_LOADED``.
-     - 55 s to compile, 189 s to run
+     - about 50 s to compile and 150 to 190 s to run
    * - ``gl-top``
-     - not run: the Verilator model was not built in the time available
-     - over 47 minutes of verilation, 8.2 GB
+     - not run, the Verilator model was still compiling
+     - 56 minutes of verilation at 8.2 GB, then over 12 minutes for each
+       of the four C++ class files at up to 6.4 GB each
    * - ``gl-upset``
      - not run, same model
      -
+
+Only ``gl-xstart`` is short enough for CI, and only once a netlist is at
+hand, because ``make synth`` is not part of CI. The Verilator targets need
+more than an hour to build.
 
 Icarus runs the netlist at about 2.5 cycles per second on this machine, so
 a harness test of tens of thousands of cycles is out of its reach, and

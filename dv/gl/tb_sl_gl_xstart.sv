@@ -96,6 +96,8 @@ module tb_sl_gl_xstart;
       if (t >= 0) begin
         strobe_expected = slot_cycle == 0 && crossing >= 1;
         checked++;
+        // Icarus 13 calls a concatenation of known nets unknown, so the
+        // outputs are copied to a variable before the check.
         watched = {out_strobe, sda_oe, out_data[StatusLsb+:StatusW]};
         if ($isunknown(watched)) begin
           $display("crossing %0d cycle %0d: unknown output (out_strobe %b sda_oe %b status %b)",
