@@ -243,16 +243,17 @@ The netlist came from ``make synth`` on the RTL of this branch, which took
        with ``NOT_LOADED``.
      - about 50 s to compile and 150 to 190 s to run
    * - ``gl-top``
-     - not run, the Verilator model was still compiling
-     - 56 minutes of verilation at 8.2 GB, then over 12 minutes for each
-       of the four C++ class files at up to 6.4 GB each
+     - not run, the Verilator build was stopped before it finished
+     - 56 minutes of verilation at 8.2 GB, then 27 minutes for one of the
+       four C++ class files and over 35 minutes for another, at up to
+       6.6 GB each
    * - ``gl-upset``
      - not run, same model
      -
 
 Only ``gl-xstart`` is short enough for CI, and only once a netlist is at
 hand, because ``make synth`` is not part of CI. The Verilator targets need
-more than an hour to build.
+more than an hour and a half to build.
 
 Icarus runs the netlist at about 2.5 cycles per second on this machine, so
 a harness test of tens of thousands of cycles is out of its reach, and
