@@ -98,6 +98,7 @@ synth:
 include dv/top/top.mk
 include dv/fi/fi.mk
 include dv/cov/cov.mk
+include syn/pnr/pnr.mk
 
 # PLANTED TEST BUGS
 # The table was drawn once with mutants-draw and is only ever extended.
