@@ -24,10 +24,10 @@ SL_CFG_MAC_SMALL = num_tiles:1,num_filters:4,num_latent:8,num_lanes:36,ring_dept
 SL_CFG_TAIL = bank_words:253,sram_words:512,reload_window:25,min_orbit:64,pipe_depth:5,warmup:32
 ifneq ($(FLOW_VARIANT),full)
 ifeq ($(UNIT),sl_link_align)
-export VERILOG_TOP_PARAMS = CFG '{num_links:4,$(SL_CFG_BASE),$(SL_CFG_MAC),$(SL_CFG_TAIL)}'
+export VERILOG_TOP_PARAMS = CFG '{num_links:4,$(SL_CFG_BASE),$(SL_CFG_MAC),$(SL_CFG_TAIL)}
 endif
 ifeq ($(UNIT),sl_mac_array)
-export VERILOG_TOP_PARAMS = CFG '{num_links:12,$(SL_CFG_BASE),$(SL_CFG_MAC_SMALL),$(SL_CFG_TAIL)}'
+export VERILOG_TOP_PARAMS = CFG '{num_links:12,$(SL_CFG_BASE),$(SL_CFG_MAC_SMALL),$(SL_CFG_TAIL)}
 endif
 endif
 

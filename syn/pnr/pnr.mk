@@ -1,7 +1,7 @@
 # PLACE AND ROUTE (unit by unit, outside CI)
 PNR_DIR := $(BUILD)/pnr
 PNR_WORK := $(abspath $(PNR_DIR))
-PNR_UNITS := sl_timing sl_slow_ctrl sl_frame_builder sl_unpack_norm sl_link_align sl_weight_store sl_mac_array
+PNR_UNITS := sl_timing sl_weight_store sl_slow_ctrl sl_mac_array sl_link_align sl_unpack_norm sl_frame_builder
 PNR_JOBS ?= 2
 PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk \
 	SL_ROOT=$(CURDIR) WORK_HOME=$(PNR_WORK) NUM_CORES=$(JOBS)

@@ -1,6 +1,4 @@
 #!/usr/bin/env python3
-"""Sign-off table of the unit layouts, or the cell counts of the full-size synthesis."""
-
 import argparse
 import pathlib
 import re

@@ -1,6 +1,4 @@
 #!/usr/bin/env python3
-"""Write syn/pnr/unit.sdc from the port timing of the full-size synthesized units."""
-
 import argparse
 import csv
 import math

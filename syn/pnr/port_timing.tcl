@@ -1,4 +1,3 @@
-# Port-to-register and register-to-port delays of one synthesized unit, worst of both corners.
 set platform $::env(FLOW_HOME)/platforms/asap7
 define_corners WC BC
 foreach {corner process} {WC SS BC FF} {

@@ -1,4 +1,3 @@
-# Runs after the flow's final report, on the routed design with its parasitics.
 set report $::env(REPORTS_DIR)/6_signoff.rpt
 set out [open $report w]
 
