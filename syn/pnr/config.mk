@@ -37,6 +37,11 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
+# HOLD REPAIR
+# Hold is repaired with 20 ps to spare, because the slack still moves by
+# several ps in detailed routing, after the last repair.
+export HOLD_SLACK_MARGIN = 20
+
 # FLOORPLAN
 export CORE_UTILIZATION ?= 45
 export PLACE_DENSITY_LB_ADDON ?= 0.10
