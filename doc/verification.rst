@@ -286,8 +286,11 @@ ring flips or encoder dumps.
 Results
 ~~~~~~~
 
-The netlist came from ``make synth`` on the RTL of this branch, which took
-35 minutes here and reported 2,966 flops in each of the three copies.
+``gl-xstart`` was run on the netlist of the current RTL, from a ``make
+synth`` that took 36 minutes here and reported 2,969 flops in each of the
+three copies. The Verilator build was tried on the netlist of the RTL
+before the normalizer rewrite and the majority reset (2,966 flops per
+copy).
 
 .. list-table::
    :header-rows: 1
@@ -299,7 +302,7 @@ The netlist came from ``make synth`` on the RTL of this branch, which took
      - 440 cycles checked over 40 crossings, 39 frames, no unknown output.
        The frames are empty with ``STAMP`` during the warm-up, then empty
        with ``NOT_LOADED``.
-     - about 50 s to compile and 150 to 190 s to run
+     - 38 to 72 s to compile and 137 to 193 s to run
    * - ``gl-top``
      - not run, the Verilator build was stopped before it finished
      - 56 minutes of verilation at 8.2 GB, then 27 minutes for one of the

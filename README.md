@@ -29,7 +29,8 @@ buffers and weights are corrected without losing a frame.
   traffic.
 - Fast commands from an (8,4) extended Hamming table, three-sample vote,
   single-error correction and double-error detection.
-- Normalization by a reciprocal table to 8-bit features, a grouped 3x3
+- Normalization to 8-bit features rounded to nearest, from a 12-bit
+  mantissa of the channel sum and a midpoint reciprocal table, a grouped 3x3
   convolution (3 tiles x 8 filters) and a 96-to-16 dense layer on 224
   multipliers at 97.4% utilization.
 - Parity-checked weight rings that are repaired from a (72,64) SEC-DED
@@ -38,7 +39,8 @@ buffers and weights are corrected without losing a frame.
 - L1 anomaly flag, compressed energy sum and CRC-8 in every frame, and a
   SEC-DED delay line addressed by a crossing sequence counter.
 - Triplicated control state with voter feedback, three reset synchronizers
-  and upset counters readable over I2C.
+  whose majority resets every single-copy flop, a triplicated output strobe
+  register voted at the port, and upset counters readable over I2C.
 
 The interface, registers and arithmetic are specified in
 `doc/interface.rst`. The internal organisation is in
@@ -57,9 +59,11 @@ It runs lint (Verilator `-Wall`, slang and the Verible format check),
 elaboration checks in Yosys, the register-header and generated-table checks,
 the unit and top-level tests, the encoder check against onnxruntime, the
 formal proofs, the planted-bug (mutant) runs, coverage and the CI share of
-the fault injection. `make synth` synthesizes the full design for ASAP7 and
-reports slow-corner timing, and `make fi-full` runs all 20,000 flips; neither
-is part of CI.
+the fault injection. Every random top-level test runs on three fixed seeds.
+`make synth` synthesizes the full design for ASAP7 and reports slow-corner
+timing, `make fi-full` runs all 20,000 flips, `make pnr` lays out the units
+and `make gl-xstart`, `gl-top` and `gl-upset` simulate the synthesized
+netlist; none of these is part of CI.
 
 The tools are Verilator 5, slang, Yosys with `read_slang`, SymbiYosys,
 OpenROAD-flow-scripts for synthesis, and Python 3 with NumPy, onnx and
@@ -72,71 +76,115 @@ each one is named with it.
 
 | Result | Measured | Target | Make target |
 | --- | --- | --- | --- |
-| Frame timing | every frame of every top-level test in cycle 0 of crossing `t + L`, `out_strobe` once per 11 cycles, zero cycles of deviation | zero deviation | `top-test` |
+| Frame timing | every frame of every top-level test, 70 runs over three seeds, in cycle 0 of crossing `t + L`, `out_strobe` once per 11 cycles, zero cycles of deviation | zero deviation | `top-test` |
 | Fixed depth `P` | 5 crossings (`uc1_l8_a3` runs at `L = 8`, `A = 3`) | 5 or fewer | `top-test` |
 | Multiplier utilization | 2,400 products in 2,464 lane-cycles (97.4%) | 97.4% | `unit-mac` |
-| Latent codes against the reference model | bit-exact in every compared frame of 5 encoder cases | bit-exact | `top-test` |
-| Convolution and dense accumulators against onnxruntime | 0 mismatches in 1,110 frames | all match | `encoder-check` |
-| Latent codes within 2 LSB of the floating-point network on the 8-bit features | 99.81% to 100% per case | 99% | `encoder-check` |
-| Latent codes within 2 LSB of a floating-point encoder fed with channel values | 82.8% to 100% per case | 99% | `encoder-check` (missed, see known issues) |
-| Worst setup slack, ASAP7 slow corner, synthesized netlist | +753 ps at 2,270 ps | positive | `synth` |
+| Feature before rounding against `x_c * 2^k / S`, every code, scale and mantissa | within 0.0694 LSB; features within 0.5643 LSB | 0.08 LSB, 0.58 LSB | `unit-norm` |
+| Latent codes against the reference model | bit-exact in every compared frame of 5 encoder cases on three seeds | bit-exact | `top-test` |
+| Convolution, dense and latent values against onnxruntime | 0 mismatches in 1,110 frames | all match | `encoder-check` |
+| Latent codes within 2 LSB of the floating-point network on the block's 8-bit features | 99.84% to 100% per case | 99% | `encoder-check` |
+| Latent codes within 2 LSB of a floating-point encoder fed with channel values | 99.79% to 100% in four cases, 91.93% in `random_showers` | 99% | `encoder-check` (missed in one case, see known issues) |
+| Worst setup slack, ASAP7 slow corner, synthesized netlist | +665 ps at 2,270 ps | positive | `synth` |
 | Worst hold slack, same netlist | -19 ps, only at flops fed straight from input pins | positive | `synth` |
-| Standard-cell area after synthesis | 46,953 µm², 300,000 cells | | `synth` |
-| Triplicated flops left in the netlist | 2,966 in each of the three copies | three equal sets | `synth` |
-| Formal proofs | triplicated register and output strobe proved unbounded | pass | `formal` |
-| Fault injection, 20,000 single-flop flips over two stimuli | no latency slip, no frame changed by triplicated or ECC state, no ring or datapath flip spoiling more than one frame, every spoiled ring frame flagged; 1 miss on the count rule for an SRAM word read three times, since widened | no miss | `fi-full` |
-| Fault injection, CI share | 4,000 flips, no miss | no miss | `fi-ci` |
-| RTL line and branch coverage | 99.1% of lines, 96.6% of branches, all 20 cover points hit | 90% | `coverage` |
-| Planted test bugs | 23 of 30 killed by their tests, 5 proved equivalent, 2 waived with reasons | 30, at most two waived | `mutants` |
+| Standard-cell area after synthesis | 46,049 µm², 293,931 cells | | `synth` |
+| Triplicated flops left in the netlist | 2,969 in each of the three copies, majority reset on one majority cell | three equal sets | `synth` |
+| Netlist from X in Icarus | `out_strobe`, `sda_oe` and the status bits known in all 440 cycles of the first 40 crossings, a strobe in cycle 0 of every crossing | every control output known | `gl-xstart` |
+| Layout of `sl_timing` (full size, 6,182 cells) | 6,190 of 6,190 nets routed, 0 DRC, setup +672.8 ps (WC) and +887.6 ps (BC), hold +10.0 ps (WC) and +15.7 ps (BC), 820.7 µm² | routed, clean, no negative slack | `pnr-sl_timing` |
+| Layout of `sl_weight_store` (full size, 5,473 cells) | 5,662 of 5,662 nets routed, 0 DRC, setup +287.0 ps (WC) and +1,291.2 ps (BC), hold +16.4 ps (WC) and -6.2 ps (BC) | routed, clean, no negative slack | `pnr-sl_weight_store` (missed, see known issues) |
+| Formal proofs | triplicated register, and output strobe with one copy of any phase or strobe register flipped in any cycle, proved unbounded | pass | `formal` |
+| Fault injection, 20,000 single-flop flips over two stimuli | no miss: no latency slip, no frame changed by triplicated or ECC state, no ring or datapath flip spoiling more than one frame, every spoiled ring frame flagged | no miss | `fi-full` |
+| Fault injection, CI share | 4,000 flips over two stimuli and 1,000 flips aimed at the six reset-synchronizer flops around the release, no miss | no miss | `fi-ci` |
+| RTL line and branch coverage | 99.6% of lines, 96.7% of branches, all 20 cover points hit | 90% | `coverage` |
+| Planted test bugs | 23 of 30 killed by their tests, 6 proved equivalent, 1 waived with its reason | 30, at most two waived | `mutants` |
 
 Timing after synthesis uses ideal clocks and no wires, and the reset nets are
 not yet buffered, so only the data-pin paths are reported. The worst paths
 run from the weight SRAM's read data through the SEC-DED decoder and
 re-encoder into the scrubber's write-back word and the loader's copy word
-(1,498 ps). The five hold violations are the I2C synchronizer and link
+(1,586 ps). The five hold violations are the I2C synchronizer and link
 sample flops, which take input pins directly with a zero minimum input
-delay and ideal clocks; input buffering in layout is expected to clear them,
-and the I2C pins are asynchronous anyway. Place and route
-(`make pnr`) has not been run yet: the full design is about 300,000 cells,
-far past what routes here in one piece, and the unit-by-unit layout flow
-is not written.
+delay and ideal clocks.
 
+Place and route runs unit by unit (`make pnr`, outside CI) from one
+`syn/pnr/config.mk` and one `syn/pnr/unit.sdc`. The SDC gives every port
+separate minimum and maximum delays, taken from the neighbour that drives
+or receives it (`make pnr-budget` measures them on the full-size
+synthesized units), so that every path between two units is budgeted to
+one cycle in total. Units past 40,000 cells are laid out at a reduced size
+of the same RTL: `sl_link_align` with 4 links, and `sl_mac_array` with one
+tile, 4 filters, 8 latent codes and 36 lanes. Their full-size cell counts
+from the flow's synthesis (`pnr-sizes`) are:
+
+| Unit | Cells | Area (µm²) | Laid out at |
+| --- | --- | --- | --- |
+| `sl_timing` | 5,835 | 786 | full size |
+| `sl_link_align` | 72,233 | 10,151 | 4 links |
+| `sl_unpack_norm` | 26,810 | 3,608 | full size |
+| `sl_mac_array` | 136,923 | 21,978 | 1 tile, 4 filters, 8 latents, 36 lanes (22,784 cells) |
+| `sl_weight_store` | 5,010 | 2,289 | full size |
+| `sl_frame_builder` | 37,510 | 5,276 | full size |
+| `sl_slow_ctrl` | 22,469 | 3,414 | full size |
+
+These counts, the port budget and both layouts above were made on the RTL
+before the normalizer rewrite and the majority reset.
 ## Known issues
 
 Each line is a check that is unmet, a weakness found by a test, a probe or
 by reasoning, or a part not yet built.
 
-- The latent codes agree within 2 LSB with a floating-point encoder fed
-  with the channel values for only 82.8% (`ae_trained`) and 88.7%
-  (`ae_random0`) of codes, against the 99% target (`encoder-check`). The
-  floor to 8-bit features loses up to one LSB per feature and the trained
-  convolution amplifies it. Against the floating-point network fed with the
-  block's own 8-bit features the figure is 99.8% to 100%.
-- Place and route (`make pnr`) is not written and has not been run, and the
-  synthesized netlist has not been simulated from X in Icarus. The
-  synthesized netlist has five hold violations of up to 19 ps at flops fed
-  straight from input pins (`synth`).
-- Upsets have not been injected into the synthesized netlist, and the
-  fault-injection campaign runs on the RTL only.
-- The reset synchronizers hold 6 flop bits, which uniform draws rarely hit,
-  and no flips were aimed at them. A flip in synchronizer 0 pulses the reset
-  of every flop that is not triplicated and uses copy 0 (for example the
-  output frame and strobe register), which by reasoning can drop a frame.
-- `fi-full` has not been run again since its SRAM count rule was widened
-  from two to four reads.
-- `pointuse_done`, the frame builder's report that the first new-set frame
-  has passed it, reaches the commit sequencer as one wire. An upset there can
-  end a commit's pending state a few crossings early.
-- The SYNC word overlaps itself by one bit. A data word of
-  `{SYNC[30:0], 1}` just before SYNC at rotation 31 makes the lowest-rotation
-  rule pick rotation 0, so a link whose data repeated that pattern every orbit
-  would lock at a wrong rotation.
-- The normalizer uses twelve 22 x 9 multipliers although the decoded values
-  have only 5 significant bits, so a 5 x 9 multiplier and a shift would do.
-- The weight store serves a waiting window access in free cycles of the last
-  loader slot, before `load_done`.
-- The commit sequencer does not wait for the SRAM initialization after reset.
-  A commit cannot arrive over I2C within those 512 cycles.
-- The top-level tests run on one seed, and the model does not predict
-  `LOAD_FAIL`, `COMMIT_SRAM` or SRAM upsets at the top level. These are
-  tested in `unit-store` and `unit-timing` only.
+- In the `random_showers` case only 91.93% of latent codes fall within
+  2 LSB of the floating-point encoder fed with channel values, against 99%
+  (`encoder-check`, listed in `dv/known_failures.tsv` so that it is reported
+  without failing CI). Its full-range random weights on showers spread over
+  three tiles turn the rounding of small 8-bit features (13 to 50) into
+  several activation LSB. With a scale of 8 or 9 instead of 7 the figure was
+  96.5% and 98.2% in trial runs that are not committed. The other four cases
+  reach 99.79% to 100%, and against the float network fed with the block's
+  own features every case is at 99.84% or more.
+- Place and route is signed off for `sl_timing` only. `sl_weight_store`
+  misses hold at the BC corner by 6.2 ps, on a wire from `wdata_q[66]` into
+  the fakeram's write-data pin (50 ps hold in its library); a rerun with a
+  20 ps hold margin in the repair step has not finished. `sl_slow_ctrl` and
+  `sl_mac_array` were still in detailed routing, and `sl_link_align`,
+  `sl_unpack_norm` and `sl_frame_builder` have not been laid out, so the
+  five input-pin hold violations of synthesis are not yet shown closed.
+  `make pnr` has not run end to end.
+- The layouts, the port budget in `syn/pnr/unit.sdc` and the unit cell
+  counts come from the RTL before the normalizer rewrite and the majority
+  reset. The new `rst_vote_ni` ports have no budget yet, so `make
+  pnr-budget` must run again before `make pnr`.
+- The unit port types (`sl_aligned_t`, `sl_feat_t`, `sl_acc_t`,
+  `sl_fcfg_t`) are sized from the package's default configuration, not the
+  unit's `CFG` parameter. At the reduced layout sizes the ports are then
+  silently truncated or zero-filled (`sl_mac_array` bias and shift, `acc`,
+  and `sl_link_align`'s aligned word), so those reduced configurations are
+  not functionally correct and have not been simulated.
+- The Verilator model of the synthesized netlist did not finish building
+  (56 minutes of verilation, then over half an hour per C++ file), so
+  `gl-top` has not passed a harness test and `gl-upset` has injected no
+  upset into the netlist. Only `gl-xstart` has run on the netlist.
+- The synthesized netlist has five hold violations of up to 19 ps at flops
+  fed straight from input pins, with ideal clocks and a zero minimum input
+  delay (`synth`).
+- `gl-xstart` covers 40 crossings with idle inputs and ends before the
+  512-cycle SRAM initialization is over.
+- When the reset synchronizers release one cycle apart, the timing unit
+  counts one register mismatch (counter 0), because its slot-phase counter
+  runs before the first slot. `unit-timing` expects that count.
+- In slow control the first flop of the arming chain stays on synchronizer
+  0, so a pulse on that synchronizer can stop slow-control mismatches from
+  being counted for one cycle.
+- The reset share of the fault injection flips the synchronizers around the
+  power-up release only. It never asserts `rst_n` while frames flow.
+- A COMMIT before the SRAM initialization ends and a window access during a
+  load cannot be reached through I2C at legal speeds, so their specified
+  behaviour (the commit is held, the access waits) is tested in
+  `unit-timing` and `unit-store` only.
+- The specification leaves open the scrub period, whether a double error is
+  counted again on every sweep, which loader slot meets a given word and
+  when a repair is read. The top-level model accepts each outcome the
+  specification allows (a single error must be written back within 160
+  crossings, counter 8 has a lower bound only), so those orders are not
+  checked exactly.
+- CI takes longer than its half-hour aim since the top-level tests run on
+  three seeds (`top-test` took 13 minutes on a loaded machine).
