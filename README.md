@@ -144,10 +144,11 @@ by reasoning, or a part not yet built.
 - Place and route is signed off for `sl_timing` only. `sl_weight_store`
   misses hold at the BC corner by 6.2 ps, on a wire from `wdata_q[66]` into
   the fakeram's write-data pin (50 ps hold in its library); a rerun with a
-  20 ps hold margin in the repair step has not finished. `sl_slow_ctrl` and
-  `sl_mac_array` were still in detailed routing, and `sl_link_align`,
-  `sl_unpack_norm` and `sl_frame_builder` have not been laid out, so the
-  five input-pin hold violations of synthesis are not yet shown closed.
+  20 ps hold margin in the repair step was stopped before it finished.
+  `sl_slow_ctrl` and `sl_mac_array` were stopped in detailed routing after
+  more than an hour, and `sl_link_align`, `sl_unpack_norm` and
+  `sl_frame_builder` have not been laid out, so the five input-pin hold
+  violations of synthesis are not yet shown closed.
   `make pnr` has not run end to end.
 - The layouts, the port budget in `syn/pnr/unit.sdc` and the unit cell
   counts come from the RTL before the normalizer rewrite and the majority
