@@ -90,7 +90,7 @@ each one is named with it.
 | Triplicated flops left in the netlist | 2,969 in each of the three copies, majority reset on one majority cell | three equal sets | `synth` |
 | Netlist from X in Icarus | `out_strobe`, `sda_oe` and the status bits known in all 440 cycles of the first 40 crossings, a strobe in cycle 0 of every crossing | every control output known | `gl-xstart` |
 | Layout of `sl_timing` (full size, 6,182 cells) | 6,190 of 6,190 nets routed, 0 DRC, setup +672.8 ps (WC) and +887.6 ps (BC), hold +10.0 ps (WC) and +15.7 ps (BC), 820.7 µm² | routed, clean, no negative slack | `pnr-sl_timing` |
-| Layout of `sl_weight_store` (full size, 5,473 cells) | 5,662 of 5,662 nets routed, 0 DRC, setup +287.0 ps (WC) and +1,291.2 ps (BC), hold +16.4 ps (WC) and -6.2 ps (BC) | routed, clean, no negative slack | `pnr-sl_weight_store` (missed, see known issues) |
+| Layout of `sl_weight_store` (full size, 5,671 cells, with its fakeram macros) | 5,860 of 5,860 nets routed, 0 DRC, setup +298.1 ps (WC) and +1,293.5 ps (BC), hold +40.3 ps (WC) and +10.3 ps (BC), 2,394.4 µm² | routed, clean, no negative slack | `pnr-sl_weight_store` |
 | Formal proofs | triplicated register, and output strobe with one copy of any phase or strobe register flipped in any cycle, proved unbounded | pass | `formal` |
 | Fault injection, 20,000 single-flop flips over two stimuli | no miss: no latency slip, no frame changed by triplicated or ECC state, no ring or datapath flip spoiling more than one frame, every spoiled ring frame flagged | no miss | `fi-full` |
 | Fault injection, CI share | 4,000 flips over two stimuli and 1,000 flips aimed at the six reset-synchronizer flops around the release, no miss | no miss | `fi-ci` |
@@ -141,13 +141,13 @@ by reasoning, or a part not yet built.
   96.5% and 98.2% in trial runs that are not committed. The other four cases
   reach 99.79% to 100%, and against the float network fed with the block's
   own features every case is at 99.84% or more.
-- Place and route is signed off for `sl_timing` only. `sl_weight_store`
-  misses hold at the BC corner by 6.2 ps, on a wire from `wdata_q[66]` into
-  the fakeram's write-data pin (50 ps hold in its library); a rerun with a
-  20 ps hold margin in the repair step was stopped before it finished.
-  `sl_slow_ctrl` and `sl_mac_array` were stopped in detailed routing after
-  more than an hour, and `sl_link_align`, `sl_unpack_norm` and
-  `sl_frame_builder` have not been laid out, so the five input-pin hold
+- Place and route is signed off for `sl_timing` and `sl_weight_store` only.
+  The first layout of `sl_weight_store` missed hold at the BC corner by
+  6.2 ps on a wire into the fakeram's write-data pin (50 ps hold in its
+  library), and the second, with a 20 ps hold margin in the repair step,
+  passed. `sl_slow_ctrl` and `sl_mac_array` were stopped in detailed
+  routing after more than an hour, and `sl_link_align`, `sl_unpack_norm`
+  and `sl_frame_builder` have not been laid out, so the five input-pin hold
   violations of synthesis are not yet shown closed.
   `make pnr` has not run end to end.
 - The layouts, the port budget in `syn/pnr/unit.sdc` and the unit cell
