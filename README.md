@@ -187,5 +187,5 @@ by reasoning, or a part not yet built.
   specification allows (a single error must be written back within 160
   crossings, counter 8 has a lower bound only), so those orders are not
   checked exactly.
-- CI takes longer than its half-hour aim since the top-level tests run on
-  three seeds (`top-test` took 13 minutes on a loaded machine).
+- CI misses its half-hour aim: a full `.ci/run` on a clean clone took
+  32.4 minutes here, of which the three-seed `top-test` took about 4.
