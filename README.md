@@ -66,7 +66,8 @@ and `make gl-xstart`, `gl-top` and `gl-upset` simulate the synthesized
 netlist; none of these is part of CI.
 
 The tools are Verilator 5, slang, Yosys with `read_slang`, SymbiYosys,
-OpenROAD-flow-scripts for synthesis, and Python 3 with NumPy, onnx and
+OpenROAD-flow-scripts for synthesis and layout, Icarus Verilog for the
+gate-level start from X, and Python 3 with NumPy, onnx and
 onnxruntime (installed by `.ci/run`).
 
 ## Measured results
@@ -127,6 +128,7 @@ from the flow's synthesis (`pnr-sizes`) are:
 
 These counts, the port budget and both layouts above were made on the RTL
 before the normalizer rewrite and the majority reset.
+
 ## Known issues
 
 Each line is a check that is unmet, a weakness found by a test, a probe or
