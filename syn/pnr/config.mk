@@ -46,4 +46,11 @@ export HOLD_SLACK_MARGIN = 20
 export CORE_UTILIZATION ?= 45
 export PLACE_DENSITY_LB_ADDON ?= 0.10
 
+# PLACEMENT EFFORT
+# Global placement runs without timing-driven passes to shorten the layout of
+# the larger units. Every unit has several hundred ps of setup slack after
+# synthesis, and timing is still repaired after placement, CTS and global
+# routing.
+export GPL_TIMING_DRIVEN = 0
+
 export POST_FINAL_REPORT_TCL = $(SL_ROOT)/syn/pnr/signoff.tcl
