@@ -47,6 +47,26 @@ $(addprefix unit-,$(UNITS)): unit-%:
 	$(BUILD)/unit/$*/tb +verilator+rand+reset+2 +verilator+seed+7 | tee $(BUILD)/unit/$*/run.log
 	@grep -q "tb_sl_$*: PASS" $(BUILD)/unit/$*/run.log
 
+# The MAC and aligner testbenches again at the reduced sizes of the layout,
+# each with the CFG that syn/pnr/config.mk gives its unit. Outside `unit`,
+# because the two builds take several minutes.
+REDUCED_UNIT_mac := sl_mac_array
+REDUCED_UNIT_align := sl_link_align
+pnr_cfg = $(word 2,$(shell $(MAKE) -s --no-print-directory -f syn/pnr/config.mk SL_ROOT=$(CURDIR) \
+	UNIT=$(1) --eval 'print-cfg: ; $$(info $$(VERILOG_TOP_PARAMS))@:' print-cfg))
+
+.PHONY: unit-reduced unit-mac-reduced unit-align-reduced
+unit-reduced: unit-mac-reduced unit-align-reduced
+
+unit-mac-reduced unit-align-reduced: unit-%-reduced:
+	@mkdir -p $(BUILD)/unit/$*-reduced
+	$(VERILATOR) $(VL_UNIT_FLAGS) -f dv/unit/$*/files.f --top-module tb_sl_$* \
+		"-DSL_TB_CFG=$(call pnr_cfg,$(REDUCED_UNIT_$*))" \
+		-Mdir $(BUILD)/unit/$*-reduced -o tb > $(BUILD)/unit/$*-reduced/build.log 2>&1 \
+		|| { tail -40 $(BUILD)/unit/$*-reduced/build.log; exit 1; }
+	$(BUILD)/unit/$*-reduced/tb +verilator+rand+reset+2 +verilator+seed+7 | tee $(BUILD)/unit/$*-reduced/run.log
+	@grep -q "tb_sl_$*: PASS" $(BUILD)/unit/$*-reduced/run.log
+
 # CHECKS OF GENERATED AND SHARED FILES
 gen-check:
 	python3 rtl/gen/gen_recip.py --check

@@ -4,31 +4,31 @@ module sl_frame_builder
 #(
     parameter sl_cfg_t CFG = SL_CFG
 ) (
-    input  logic                                        clk_i,
+    input  logic                                                     clk_i,
     // Assertions sample the resets to stay quiet while any copy is held.
     /* verilator lint_off SYNCASYNCNET */
-    input  logic     [                  2:0]            rst_ni,
+    input  logic                  [                  2:0]            rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    input  logic                                        rst_vote_ni,
-    input  sl_acc_t                                     acc_i,
-    input  sl_tick_t [                  2:0]            tick_i,
+    input  logic                                                     rst_vote_ni,
+    input  sl_types#(CFG)::acc_t                                     acc_i,
+    input  sl_tick_t              [                  2:0]            tick_i,
     // Only assertions read the active timing, which reaches the logic through out_seq.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  sl_tcfg_t [                  2:0]            tcfg_i,
+    input  sl_tcfg_t              [                  2:0]            tcfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic     [                  2:0][ SeqW-1:0] wr_seq_i,
-    input  logic     [                  2:0][ SeqW-1:0] out_seq_i,
-    input  sl_xrec_t                                    out_xrec_i,
-    input  logic     [                  2:0]            out_warm_i,
-    input  logic     [                  2:0]            cfg_switch_i,
+    input  logic                  [                  2:0][ SeqW-1:0] wr_seq_i,
+    input  logic                  [                  2:0][ SeqW-1:0] out_seq_i,
+    input  sl_xrec_t                                                 out_xrec_i,
+    input  logic                  [                  2:0]            out_warm_i,
+    input  logic                  [                  2:0]            cfg_switch_i,
     // The normalizer and the MAC array take the other fields.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  sl_fcfg_t                                    fcfg_i,
+    input  sl_types#(CFG)::fcfg_t                                    fcfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic     [CFG.num_out_links-1:0][LinkW-1:0] out_data_o,
-    output logic                                        out_strobe_o,
-    output logic     [                  2:0]            pointuse_done_o,
-    output sl_evt_t                                     evt_o
+    output logic                  [CFG.num_out_links-1:0][LinkW-1:0] out_data_o,
+    output logic                                                     out_strobe_o,
+    output logic                  [                  2:0]            pointuse_done_o,
+    output sl_evt_t                                                  evt_o
 );
 
   localparam int unsigned AddrW = $clog2(CFG.hist_depth);
@@ -305,6 +305,13 @@ module sl_frame_builder
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  // The frame layout holds exactly NumLatent codes and a stamp cut from the package's SeqW.
+  initial begin
+    assert (CFG.num_latent == NumLatent && CFG.seq_w == SeqW && CFG.stamp_w == StampW
+            && CFG.bx_w == BxW)
+    else $error("sl_frame_builder: frame and timebase widths are fixed by the package");
+  end
+
   logic in_reset;
 
   assign in_reset = rst_ni != 3'b111;

@@ -4,25 +4,25 @@ module sl_link_align
 #(
     parameter sl_cfg_t CFG = SL_CFG
 ) (
-    input  logic                                                    clk_i,
+    input  logic                                                             clk_i,
     // Assertions sample the reset copies to disable themselves, which is no synchronous use.
     /* verilator lint_off SYNCASYNCNET */
-    input  logic            [              2:0]                     rst_ni,
+    input  logic                     [              2:0]                     rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    input  logic                                                    rst_vote_ni,
-    input  logic            [CFG.num_links-1:0][         LinkW-1:0] link_data_i,
-    input  logic            [CFG.num_links-1:0]                     link_valid_i,
-    input  sl_tick_t        [              2:0]                     tick_i,
-    input  sl_tcfg_t        [              2:0]                     tcfg_i,
-    input  logic            [              2:0][          SeqW-1:0] rd_seq_i,
-    input  sl_xrec_t                                                rd_xrec_i,
-    input  logic            [              2:0][CFG.hist_depth-1:0] sync_hist_i,
-    input  logic            [              2:0]                     link_reset_i,
-    input  logic            [CFG.num_links-1:0]                     lane_enable_i,
-    input  logic            [CFG.num_links-1:0]                     lane_realign_i,
-    output sl_aligned_t                                             aligned_o,
-    output sl_lane_status_t [CFG.num_links-1:0]                     lane_status_o,
-    output sl_evt_t                                                 evt_o
+    input  logic                                                             rst_vote_ni,
+    input  logic                     [CFG.num_links-1:0][         LinkW-1:0] link_data_i,
+    input  logic                     [CFG.num_links-1:0]                     link_valid_i,
+    input  sl_tick_t                 [              2:0]                     tick_i,
+    input  sl_tcfg_t                 [              2:0]                     tcfg_i,
+    input  logic                     [              2:0][          SeqW-1:0] rd_seq_i,
+    input  sl_xrec_t                                                         rd_xrec_i,
+    input  logic                     [              2:0][CFG.hist_depth-1:0] sync_hist_i,
+    input  logic                     [              2:0]                     link_reset_i,
+    input  logic                     [CFG.num_links-1:0]                     lane_enable_i,
+    input  logic                     [CFG.num_links-1:0]                     lane_realign_i,
+    output sl_types#(CFG)::aligned_t                                         aligned_o,
+    output sl_lane_status_t          [CFG.num_links-1:0]                     lane_status_o,
+    output sl_evt_t                                                          evt_o
 );
 
   localparam int unsigned CaptureLag = 4;  // strobe cycle to capture
@@ -164,6 +164,12 @@ module sl_link_align
 `ifndef SYNTHESIS
   localparam sl_evt_t OwnEvents = sl_evt_t'((1 << EvTmrAlign) | (1 << EvAlignEcc)
       | (1 << EvStampMismatch) | (1 << EvLockLoss));
+
+  initial begin
+    assert (CFG.seq_w == SeqW && CFG.bx_w == BxW && CFG.hist_depth == 2 ** HistAw
+            && CFG.stamp_w == StampW)
+    else $error("sl_link_align: timebase and stamp widths are fixed by the package");
+  end
 
   a_own_events :
   assert property (@(posedge clk_i) disable iff (!rst_ni[0]) (evt_o & ~OwnEvents) == '0);

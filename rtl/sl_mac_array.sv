@@ -4,24 +4,24 @@ module sl_mac_array
 #(
     parameter sl_cfg_t CFG = SL_CFG
 ) (
-    input  logic             clk_i,
+    input  logic                          clk_i,
     /* verilator lint_off SYNCASYNCNET */
     // The assertions are disabled while any copy is in reset.
-    input  logic       [2:0] rst_ni,
+    input  logic                    [2:0] rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    input  logic             rst_vote_ni,
-    input  sl_feat_t         features_i,
-    input  sl_tick_t   [2:0] tick_i,
-    input  sl_slot_e   [2:0] slot_i,
-    input  logic       [2:0] cfg_switch_i,
+    input  logic                          rst_vote_ni,
+    input  sl_types#(CFG)::feat_t         features_i,
+    input  sl_tick_t                [2:0] tick_i,
+    input  sl_slot_e                [2:0] slot_i,
+    input  logic                    [2:0] cfg_switch_i,
     /* verilator lint_off UNUSEDSIGNAL */
     // Only the convolution biases and shift are kept here.
-    input  sl_fcfg_t         fcfg_i,
+    input  sl_types#(CFG)::fcfg_t         fcfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  sl_wbus_t         wbus_i,
-    output sl_acc_t          acc_o,
-    output sl_repair_t       repair_o,
-    output sl_evt_t          evt_o
+    input  sl_types#(CFG)::wbus_t         wbus_i,
+    output sl_types#(CFG)::acc_t          acc_o,
+    output sl_types#(CFG)::repair_t       repair_o,
+    output sl_evt_t                       evt_o
 );
 
   localparam int unsigned Lanes = CFG.num_lanes;
@@ -42,6 +42,7 @@ module sl_mac_array
   localparam int unsigned PosW = $clog2(ConvCycles);
   localparam int unsigned StepW = $clog2(DenseCycles);
   localparam int unsigned DenseSumW = ProdW + $clog2(DenseWidth);
+  localparam int unsigned GroupBits = $clog2(Groups);
 
   // MAC cycles of the pipeline steps, counted from the operand select
   localparam int unsigned SumLag = 3;  // tree sum register readable
@@ -309,9 +310,9 @@ module sl_mac_array
 
   // PARITY FAILURES AND REPAIR
   logic any_fail;
-  logic [GroupW-1:0] fail_group;
+  logic [GroupBits-1:0] fail_group;
   logic fail_q;  // failure in the previous MAC cycle
-  sl_repair_t repair_q;
+  sl_types #(CFG)::repair_t repair_q;
 
   assign any_fail = |group_fail;
 
@@ -319,7 +320,7 @@ module sl_mac_array
     fail_group = '0;
     for (int q = Groups - 1; q >= 0; q--) begin
       if (group_fail[q]) begin
-        fail_group = GroupW'(q);
+        fail_group = GroupBits'(q);
       end
     end
   end
@@ -348,7 +349,7 @@ module sl_mac_array
   logic conv_err_q;
   sl_ctx_t conv_ctx_q;
   sl_ctx_t dense_ctx_q;
-  sl_acc_t acc_out_q;
+  sl_types #(CFG)::acc_t acc_out_q;
 
   /* verilator lint_off PINCONNECTEMPTY */
   // Slot upsets are counted by the timing unit.
@@ -420,6 +421,8 @@ module sl_mac_array
     else $error("sl_mac_array: lanes do not match the weight groups");
     assert (DenseWidth * Latents <= Lanes && DenseWidth * DenseCycles >= Pairs * ConvCycles)
     else $error("sl_mac_array: dense layer does not fit the lanes");
+    assert (CFG.seq_w == SeqW && CFG.bx_w == BxW)
+    else $error("sl_mac_array: timebase and context widths are fixed by the package");
   end
 
   a_switch_state :

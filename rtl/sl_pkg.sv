@@ -242,6 +242,61 @@ package sl_pkg;
     sl_ctx_t ctx;
   } sl_acc_t;
 
+  // CONFIGURATION-SIZED TYPES
+  // A unit declares its payload ports as sl_types #(CFG)::<type>, so a
+  // reduced CFG resizes them. At SL_CFG they equal the sl_ types above, which
+  // the other units keep. They are not type parameters, and the package does
+  // not alias them, because Verilator 5.052 stops with an internal error on
+  // both.
+  /* verilator lint_off DECLFILENAME */
+  class sl_types #(
+      parameter sl_cfg_t CFG = SL_CFG
+  );
+    localparam int unsigned Pairs = CFG.num_tiles * CFG.num_filters;
+    localparam int unsigned Channels = CFG.num_links * CFG.chan_per_link;
+    localparam int unsigned GroupBits = $clog2(CFG.wgroups);
+
+    // frame configuration, shadow and active copies
+    typedef struct packed {
+      logic [ShiftW-1:0]                      norm_scale;   // k
+      logic [ShiftW-1:0]                      conv_shift;
+      logic [ShiftW-1:0]                      dense_shift;
+      logic [Pairs-1:0][BiasW-1:0]            conv_bias;    // index 8t+k
+      logic [CFG.num_latent-1:0][BiasW-1:0]   dense_bias;
+      logic [CFG.num_latent-1:0][LatentW-1:0] latent_ref;
+      logic [ThreshW-1:0]                     threshold;
+    } fcfg_t;
+
+    typedef struct packed {
+      logic [CFG.num_links-1:0][LinkW-1:0] word;  // zero for lanes that read as zero
+      sl_ctx_t ctx;
+    } aligned_t;
+
+    typedef struct packed {
+      logic [Channels-1:0][FeatW-1:0] feat;  // channel c = 16t + 4y + x
+      sl_ctx_t ctx;
+    } feat_t;
+
+    typedef struct packed {
+      logic [CFG.num_latent-1:0][DenseAccW-1:0] acc;  // signed dense accumulators
+      sl_ctx_t ctx;
+    } acc_t;
+
+    // weight store to MAC array
+    typedef struct packed {
+      logic [2:0]                                   valid;  // three copies
+      logic [2:0][GroupBits-1:0]                    group;  // three copies
+      logic [CFG.lanes_per_word-1:0][RingWordW-1:0] word;
+    } wbus_t;
+
+    // ring repair request, MAC array to weight store
+    typedef struct packed {
+      logic valid;
+      logic [GroupBits-1:0] group;
+    } repair_t;
+  endclass
+  /* verilator lint_on DECLFILENAME */
+
   // LANE STATUS
   typedef struct packed {
     logic              locked;

@@ -35,11 +35,19 @@ module sl_top
       .rst_vote_no(rst_vote_n)
   );
 
+  // PAYLOAD TYPES
+  typedef sl_types#(CFG)::aligned_t aligned_t;
+  typedef sl_types#(CFG)::feat_t feat_t;
+  typedef sl_types#(CFG)::acc_t acc_t;
+  typedef sl_types#(CFG)::fcfg_t fcfg_t;
+  typedef sl_types#(CFG)::wbus_t wbus_t;
+  typedef sl_types#(CFG)::repair_t repair_t;
+
   // INTER-UNIT SIGNALS
   sl_tick_t [2:0] tick;
   sl_tcfg_t [2:0] tcfg;
   sl_tcfg_t tcfg_shadow;
-  sl_fcfg_t fcfg;
+  fcfg_t fcfg;
   logic [2:0][SeqW-1:0] rd_seq;
   logic [2:0][SeqW-1:0] wr_seq;
   logic [2:0][SeqW-1:0] out_seq;
@@ -62,11 +70,11 @@ module sl_top
   logic [OrbitW-1:0] orbit;
   sl_store_cmd_t store_cmd;
   sl_store_sts_t store_sts;
-  sl_aligned_t aligned;
-  sl_feat_t features;
-  sl_acc_t acc;
-  sl_wbus_t wbus;
-  sl_repair_t repair;
+  aligned_t aligned;
+  feat_t features;
+  acc_t acc;
+  wbus_t wbus;
+  repair_t repair;
   sl_wreq_t wreq;
   sl_wrsp_t wrsp;
   sl_lane_status_t [CFG.num_links-1:0] lane_status;
@@ -253,6 +261,16 @@ module sl_top
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  // The weight store and slow control keep the package types of the default configuration.
+  initial begin
+    assert ($bits(fcfg_t) == $bits(sl_fcfg_t))
+    else $error("sl_top: fcfg differs from the slow-control port type");
+    assert ($bits(wbus_t) == $bits(sl_wbus_t))
+    else $error("sl_top: wbus differs from the weight-store port type");
+    assert ($bits(repair_t) == $bits(sl_repair_t))
+    else $error("sl_top: repair differs from the weight-store port type");
+  end
+
   a_strobe_period :
   assert property (@(posedge clk) disable iff (!rst_n)
     out_strobe |-> ##1 !out_strobe [* 10] ##1 out_strobe);

@@ -9,14 +9,14 @@ module sl_unpack_norm
     // The assertions disable on the reset copies, which is not a synchronous use.
     input logic [2:0] rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    input sl_aligned_t aligned_i,
+    input sl_types#(CFG)::aligned_t aligned_i,
     /* verilator lint_off UNUSEDSIGNAL */
     // Only the crossing cycle of the tick and NORM_SCALE of the shadow are used here.
     input sl_tick_t [2:0] tick_i,
-    input sl_fcfg_t fcfg_i,
+    input sl_types#(CFG)::fcfg_t fcfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic [2:0] cfg_switch_i,
-    output sl_feat_t features_o,
+    output sl_types#(CFG)::feat_t features_o,
     output sl_evt_t evt_o
 );
 
@@ -25,6 +25,7 @@ module sl_unpack_norm
   localparam int unsigned Columns = CFG.chan_per_link;
   localparam int unsigned Rows = CFG.num_links / CFG.num_tiles;  // links per tile
   localparam int unsigned Mults = CFG.num_tiles * Columns;  // one row of every tile
+  localparam int unsigned Channels = CFG.num_links * CFG.chan_per_link;
   localparam int unsigned LeadW = $clog2(SumW);
   localparam int unsigned MantW = 12;  // m, leading one included
   localparam int unsigned IndexW = MantW - 1;
@@ -121,14 +122,16 @@ module sl_unpack_norm
   end
 
   // CHANNEL SUM
-  typedef logic [NumChannels-1:0][ChanW-1:0] codes_t;
+  typedef logic [Channels-1:0][ChanW-1:0] codes_t;
 
   codes_t codes;
   logic [SumW-1:0] sum;
 
   assign codes = codes_t'(aligned_i.word);
 
-  sl_norm_sum u_sum (
+  sl_norm_sum #(
+      .NUM_CHANNELS(Channels)
+  ) u_sum (
       .clk_i (clk_i),
       .code_i(codes),
       .sum_o (sum)
@@ -192,11 +195,11 @@ module sl_unpack_norm
   end
 
   // FRAME REGISTER
-  logic [NumChannels-1:0] full_scale;
+  logic [Channels-1:0] full_scale;
   frame_t frame;
   frame_t frame_q;
 
-  for (genvar c = 0; c < NumChannels; c++) begin : g_full_scale
+  for (genvar c = 0; c < Channels; c++) begin : g_full_scale
     assign full_scale[c] = codes[c] == '1;
   end
 
@@ -302,8 +305,8 @@ module sl_unpack_norm
 
   // STAGING AND OUTPUT
   logic [Rows-2:0][Mults-1:0][FeatW-1:0] staging_q;
-  sl_feat_t features;
-  sl_feat_t features_q;
+  sl_types #(CFG)::feat_t features;
+  sl_types #(CFG)::feat_t features_q;
 
   for (genvar q = 0; q < Rows - 1; q++) begin : g_staging
     always_ff @(posedge clk_i) begin
@@ -343,6 +346,8 @@ module sl_unpack_norm
     else $error("sl_unpack_norm: features must leave 14 cycles after aligned_i arrives");
     assert (CycOperand + Rows - 1 < CycAligned + SlotCycles)
     else $error("sl_unpack_norm: the last row is read after aligned_i changes");
+    assert (CFG.seq_w == SeqW && CFG.bx_w == BxW)
+    else $error("sl_unpack_norm: timebase and context widths are fixed by the package");
   end
 
   logic [2:0] switch_q;

@@ -6,19 +6,20 @@ module sl_weight_ring
     parameter int unsigned GROUP = 0,
     parameter int unsigned LANES = CFG.lanes_per_word
 ) (
-    input  logic                              clk_i,
+    input  logic                                           clk_i,
     /* verilator lint_off UNUSEDSIGNAL */
     // The last group has fewer lanes than a bus word carries.
-    input  sl_wbus_t                          wbus_i,
+    input  sl_types#(CFG)::wbus_t                          wbus_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic     [LANES-1:0][WeightW-1:0] weight_o,
-    output logic                              fail_o
+    output logic                  [LANES-1:0][WeightW-1:0] weight_o,
+    output logic                                           fail_o
 );
 
   localparam int unsigned Depth = CFG.ring_depth;
+  localparam int unsigned GroupBits = $clog2(CFG.wgroups);
 
-  logic [2:0][GroupW:0] bus_copies;
-  logic [GroupW:0] bus_voted;
+  logic [2:0][GroupBits:0] bus_copies;
+  logic [GroupBits:0] bus_voted;
   logic load;
   logic [LANES-1:0][RingWordW-1:0] used;
   logic [LANES-1:0] head_odd;
@@ -34,7 +35,7 @@ module sl_weight_ring
   /* verilator lint_off PINCONNECTEMPTY */
   // Bus upsets are counted by the weight store, which owns these copies.
   sl_voter #(
-      .WIDTH(GroupW + 1)
+      .WIDTH(GroupBits + 1)
   ) u_bus_vote (
       .in_i      (bus_copies),
       .out_o     (bus_voted),
@@ -42,7 +43,7 @@ module sl_weight_ring
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  assign load = bus_voted[GroupW] && (bus_voted[GroupW-1:0] == GroupW'(GROUP));
+  assign load = bus_voted[GroupBits] && (bus_voted[GroupBits-1:0] == GroupBits'(GROUP));
 
   // HEAD OR BUS WORD
   for (genvar b = 0; b < LANES; b++) begin : g_lane

@@ -3,9 +3,16 @@
 module tb_sl_align;
   import sl_pkg::*;
 
-  localparam int Lanes = int'(SL_CFG.num_links);
-  localparam int Slot = int'(SL_CFG.slot_cycles);
-  localparam int Depth = int'(SL_CFG.hist_depth);
+  // CONFIGURATION
+  // A build for a reduced layout size passes its CFG in SL_TB_CFG.
+`ifdef SL_TB_CFG
+  localparam sl_cfg_t CFG = `SL_TB_CFG;
+`else
+  localparam sl_cfg_t CFG = SL_CFG;
+`endif
+  localparam int Lanes = int'(CFG.num_links);
+  localparam int Slot = int'(CFG.slot_cycles);
+  localparam int Depth = int'(CFG.hist_depth);
   localparam int Orbit = 64;
   localparam int ExtraPhase = 6;  // cycles from the locked strobe to an extra pulse
   localparam int Copies = 3;
@@ -41,11 +48,13 @@ module tb_sl_align;
   logic [2:0] link_reset;
   logic [Lanes-1:0] lane_enable;
   logic [Lanes-1:0] lane_realign;
-  sl_aligned_t aligned;
+  sl_types #(CFG)::aligned_t aligned;
   sl_lane_status_t [Lanes-1:0] lane_status;
   sl_evt_t evt;
 
-  sl_link_align u_dut (
+  sl_link_align #(
+      .CFG(CFG)
+  ) u_dut (
       .clk_i         (clk),
       .rst_ni        (rst_sync),
       .rst_vote_ni   (rst_vote),
@@ -679,6 +688,21 @@ module tb_sl_align;
     return n;
   endfunction
 
+  // Buffer flips go through one block per lane, so a missing lane is never named.
+  int flip_lane = -1;
+  int flip_addr;
+  logic [u_dut.g_lane[0].u_lane.CodeW-1:0] flip_mask;
+  event flip_ev;
+
+  for (genvar l = 0; l < Lanes; l++) begin : g_flip
+    always @(flip_ev) begin
+      if (flip_lane == l) begin
+        u_dut.g_lane[l].u_lane.u_buf.mem_q[flip_addr] =
+            u_dut.g_lane[l].u_lane.u_buf.mem_q[flip_addr] ^ flip_mask;
+      end
+    end
+  end
+
   task automatic flip_entry(input int l, input int bits);
     int s;
     int addr;
@@ -692,13 +716,17 @@ module tb_sl_align;
     mask = '0;
     mask[first] = 1'b1;
     if (bits == 2) mask[second] = 1'b1;
-    if (l == 9) begin
-      u_dut.g_lane[9].u_lane.u_buf.mem_q[addr] = u_dut.g_lane[9].u_lane.u_buf.mem_q[addr] ^ mask;
-    end else begin
-      u_dut.g_lane[10].u_lane.u_buf.mem_q[addr] = u_dut.g_lane[10].u_lane.u_buf.mem_q[addr] ^ mask;
-    end
+    flip_lane = l;
+    flip_addr = addr;
+    flip_mask = mask;
+    ->flip_ev;
     mb_flips[l][addr] += bits;
   endtask
+
+  // Lane of role l, folded onto the lanes there are
+  function automatic int lane(input int l);
+    return l % Lanes;
+  endfunction
 
   initial begin : scenario
     int base;
@@ -712,12 +740,12 @@ module tb_sl_align;
       transient_phase[l] = 0;
       transient_bit[l] = 0;
     end
-    lane_rot[0] = 0;
-    lane_rot[1] = 31;
-    lane_delay[2] = 1;
-    lane_delay[3] = 11;
-    lane_delay[10] = 14;
-    lane_delay[11] = 15;
+    lane_rot[lane(0)] = 0;
+    lane_rot[lane(1)] = 31;
+    lane_delay[lane(2)] = 1;
+    lane_delay[lane(3)] = 11;
+    lane_delay[lane(10)] = 14;
+    lane_delay[lane(11)] = 15;
     tb_align = 15;
     lane_enable = '1;
     lane_realign = '0;
@@ -748,49 +776,50 @@ module tb_sl_align;
     // One lost and one extra strobe are tolerated
     base = 3 * Orbit;
     wait_at(base + 2, 0);
-    strobe_lost[key(1, base+10)]  = 1;
-    strobe_extra[key(2, base+20)] = 1;
-    strobe_extra[key(3, base+21)] = 1;
-    strobe_lost[key(3, base+25)]  = 1;
+    strobe_lost[key(lane(1), base+10)]  = 1;
+    strobe_extra[key(lane(2), base+20)] = 1;
+    strobe_extra[key(lane(3), base+21)] = 1;
+    strobe_lost[key(lane(3), base+25)]  = 1;
     wait_at(base + 40, 0);
     expect_all("single strobe faults");
     expect_count("lock loss", lock_losses, 0);
 
     // SYNC missing once on lane 4, twice on lane 5, then once more while lane 5 searches
-    sync_dropped[key(4, 4*Orbit+Orbit-1)] = 1;
-    sync_dropped[key(5, 4*Orbit+Orbit-1)] = 1;
-    sync_dropped[key(5, 5*Orbit+Orbit-1)] = 1;
-    sync_dropped[key(5, 7*Orbit+Orbit-1)] = 1;
+    sync_dropped[key(lane(4), 4*Orbit+Orbit-1)] = 1;
+    sync_dropped[key(lane(5), 4*Orbit+Orbit-1)] = 1;
+    sync_dropped[key(lane(5), 5*Orbit+Orbit-1)] = 1;
+    sync_dropped[key(lane(5), 7*Orbit+Orbit-1)] = 1;
     wait_at(6 * Orbit + 20, 0);
-    expect_lock(4, 1, 0, "one SYNC missing");
-    expect_lock(5, 0, 0, "two SYNC missing");
+    expect_lock(lane(4), 1, 0, "one SYNC missing");
+    expect_lock(lane(5), 0, 0, "two SYNC missing");
     expect_count("lock loss", lock_losses, 1);
     wait_at(8 * Orbit + 15, 0);
     for (int l = 0; l < Lanes; l++) begin
-      if (l != 5) expect_lock(l, lane_delay[l] < tb_align, lane_delay[l] >= tb_align, "SYNC loss");
+      if (l != lane(5))
+        expect_lock(l, lane_delay[l] < tb_align, lane_delay[l] >= tb_align, "SYNC loss");
     end
-    expect_lock(5, 0, 0, "candidate expired");
+    expect_lock(lane(5), 0, 0, "candidate expired");
 
     // Strobe stops on lane 6
     base = 8 * Orbit;
-    stop_from[6] = base + 10;
-    stop_to[6] = base + 40;
+    stop_from[lane(6)] = base + 10;
+    stop_to[lane(6)] = base + 40;
     wait_at(base + 20, 0);
-    expect_lock(6, 0, 0, "strobe stopped");
+    expect_lock(lane(6), 0, 0, "strobe stopped");
     expect_count("lock loss", lock_losses, 2);
 
     // Buffer upsets and a triplicated-register upset
     base = 10 * Orbit;
     wait_at(base + 15, 0);
     expect_all("relock after strobe loss");
-    flip_entry(9, 1);
+    flip_entry(lane(9), 1);
     wait_at(base + 17, 0);
-    flip_entry(10, 2);
+    flip_entry(lane(10), 2);
     wait_at(base + 19, 4);
     u_dut.g_lane[0].u_lane.u_lock.u_state.g_copy[1].copy_q[0] =
         ~u_dut.g_lane[0].u_lane.u_lock.u_state.g_copy[1].copy_q[0];
-    u_dut.g_lane[4].u_lane.u_lock.u_state.g_copy[2].copy_q[27] =
-        ~u_dut.g_lane[4].u_lane.u_lock.u_state.g_copy[2].copy_q[27];
+    u_dut.g_lane[4%Lanes].u_lane.u_lock.u_state.g_copy[2].copy_q[27] =
+        ~u_dut.g_lane[4%Lanes].u_lane.u_lock.u_state.g_copy[2].copy_q[27];
     tmr_flag = 1;
     @(negedge clk);
     tmr_flag = 0;
@@ -804,15 +833,15 @@ module tb_sl_align;
     // lane 1 (rotation 31) gets {SYNC[30:0], 1} just before SYNC, which must
     // not move its lock, and lane 0 sends SYNC far from any SYNC crossing.
     base = 11 * Orbit;
-    sent_instead[key(1, base+Orbit-2)] = {Sync[30:0], 1'b1};
-    sent_instead[key(0, base+40)] = Sync;
+    sent_instead[key(lane(1), base+Orbit-2)] = {Sync[30:0], 1'b1};
+    sent_instead[key(lane(0), base+40)] = Sync;
     wait_at(base + 30, 0);
     link_reset_true = 1'b1;
     @(negedge clk);
     link_reset_true = 1'b0;
     for (int l = 0; l < Lanes; l++) expect_lock(l, 0, 0, "link reset");
     wait_at(13 * Orbit + 20, 0);
-    expect_lock(1, 1, 0, "word before SYNC shaped like SYNC");
+    expect_lock(lane(1), 1, 0, "word before SYNC shaped like SYNC");
     wait_at(14 * Orbit + 15, 0);
     expect_all("relock after link reset");
     expect_count("lock loss", lock_losses, 2);
@@ -820,23 +849,23 @@ module tb_sl_align;
     // Realign lane 7 onto a retrained link
     base = 15 * Orbit;
     wait_at(base + 3, 5);
-    lane_realign[7] = 1'b1;
-    lane_rot[7] = (lane_rot[7] + 13) % 32;
-    lane_delay[7] = lane_delay[7] % 13 + 1;
-    lane_cycle[7] = (lane_cycle[7] + 4) % Slot;
+    lane_realign[lane(7)] = 1'b1;
+    lane_rot[lane(7)] = (lane_rot[lane(7)] + 13) % 32;
+    lane_delay[lane(7)] = lane_delay[lane(7)] % 13 + 1;
+    lane_cycle[lane(7)] = (lane_cycle[lane(7)] + 4) % Slot;
     @(negedge clk);
-    lane_realign[7] = 1'b0;
-    expect_lock(7, 0, 0, "realign");
+    lane_realign[lane(7)] = 1'b0;
+    expect_lock(lane(7), 0, 0, "realign");
     wait_at(17 * Orbit + 20, 0);
     expect_all("relock after realign");
 
     // Disable lane 8 for half an orbit
     base = 18 * Orbit;
     wait_at(base + 2, 0);
-    lane_enable[8] = 1'b0;
+    lane_enable[lane(8)] = 1'b0;
     wait_at(base + 40, 7);
-    expect_lock(8, 0, 0, "disabled");
-    lane_enable[8] = 1'b1;
+    expect_lock(lane(8), 0, 0, "disabled");
+    lane_enable[lane(8)] = 1'b1;
     wait_at(20 * Orbit + 20, 0);
     expect_all("relock after enable");
 
@@ -886,7 +915,8 @@ module tb_sl_align;
             sent_instead[key(l, s-1)] = word_before(k);
             sent_instead[key(l, s+1)] = word_after(k);
           end
-          if (!lone_sync(l, s)) fail($sformatf("lane %0d shift %0d: data words contain SYNC", l, k));
+          if (!lone_sync(l, s))
+            fail($sformatf("lane %0d shift %0d: data words contain SYNC", l, k));
         end
       end
     end

@@ -3,18 +3,37 @@
 module tb_sl_mac;
   import sl_pkg::*;
 
-  localparam int Lanes = 224;
-  localparam int Groups = 23;
-  localparam int Depth = 11;
-  localparam int ConvCycles = 4;
-  localparam int Pairs = 24;
-  localparam int Taps = 9;
-  localparam int Latents = 16;
-  localparam int Width = 14;
-  localparam int Acts = 96;
-  localparam int Channels = 48;
-  localparam int Words = 253;
+  // CONFIGURATION
+  // A build for a reduced layout size passes its CFG in SL_TB_CFG.
+`ifdef SL_TB_CFG
+  localparam sl_cfg_t CFG = `SL_TB_CFG;
+`else
+  localparam sl_cfg_t CFG = SL_CFG;
+`endif
+  localparam int Lanes = int'(CFG.num_lanes);
+  localparam int Groups = int'(CFG.wgroups);
+  localparam int LanesPerWord = int'(CFG.lanes_per_word);
+  localparam int GroupBits = $clog2(Groups);
+  localparam int Depth = int'(CFG.ring_depth);
+  localparam int ConvCycles = int'(CFG.conv_cycles);
+  localparam int Filters = int'(CFG.num_filters);
+  localparam int Pairs = int'(CFG.num_tiles * CFG.num_filters);
+  localparam int Side = 4;  // tile rows and columns
+  localparam int Kernel = 3;
+  localparam int Taps = Kernel * Kernel;
+  localparam int Latents = int'(CFG.num_latent);
+  localparam int Width = int'(CFG.dense_width);
+  localparam int Acts = Pairs * ConvCycles;
+  localparam int Channels = int'(CFG.num_links * CFG.chan_per_link);
+  localparam int Words = Depth * Groups;
+  localparam int Products = Pairs * Taps * ConvCycles + Latents * Acts;  // per slot, all weights set
   localparam int Hist = 16;  // records kept per slot and per frame
+
+  typedef sl_types#(CFG)::feat_t feat_t;
+  typedef sl_types#(CFG)::fcfg_t fcfg_t;
+  typedef sl_types#(CFG)::wbus_t wbus_t;
+  typedef sl_types#(CFG)::acc_t acc_t;
+  typedef sl_types#(CFG)::repair_t repair_t;
 
   typedef enum int {
     FeatRandom,
@@ -33,19 +52,21 @@ module tb_sl_mac;
   logic rst_vote_n;
 
   assign rst_vote_n = (rst_n[0] & rst_n[1]) | (rst_n[1] & rst_n[2]) | (rst_n[0] & rst_n[2]);
-  sl_feat_t features;
+  feat_t features;
   sl_tick_t [2:0] tick;
   sl_slot_e [2:0] slot;
   logic [2:0] cfg_switch;
-  sl_fcfg_t fcfg;
-  sl_wbus_t wbus;
-  sl_acc_t acc;
-  sl_repair_t repair;
+  fcfg_t fcfg;
+  wbus_t wbus;
+  acc_t acc;
+  repair_t repair;
   sl_evt_t evt;
 
   always #1 clk = ~clk;
 
-  sl_mac_array u_dut (
+  sl_mac_array #(
+      .CFG(CFG)
+  ) u_dut (
       .clk_i       (clk),
       .rst_ni      (rst_n),
       .rst_vote_ni (rst_vote_n),
@@ -128,7 +149,7 @@ module tb_sl_mac;
   bit exp_rep_valid = 1'b0;
   int exp_rep_group = 0;
   bit exp_evt = 1'b0;
-  sl_acc_t exp_acc;
+  acc_t exp_acc;
   bit exp_acc_valid = 1'b0;
 
   // Coverage counts
@@ -157,7 +178,7 @@ module tb_sl_mac;
     d = m - ConvCycles;
     g = n / Width;
     i = n % Width;
-    return (Width * d + i < Acts) ? wdense[g][Width*d+i] : 0;
+    return (g < Latents && Width * d + i < Acts) ? wdense[g][Width*d+i] : 0;
   endfunction
 
   function automatic void build_sram();
@@ -165,12 +186,12 @@ module tb_sl_mac;
       for (int q = 0; q < Groups; q++) begin
         logic [WordW-1:0] word;
         word = '0;
-        for (int b = 0; b < 10; b++) begin
+        for (int b = 0; b < LanesPerWord; b++) begin
           int n;
-          n = 10 * q + b;
-          if (n < Lanes) word[6*b+:6] = 6'(layout_weight(n, m));
+          n = LanesPerWord * q + b;
+          if (n < Lanes) word[WeightW*b+:WeightW] = WeightW'(layout_weight(n, m));
         end
-        sram[23*m+q] = word;
+        sram[Groups*m+q] = word;
       end
     end
   endfunction
@@ -224,10 +245,10 @@ module tb_sl_mac;
   function automatic int window_value(int x, int t, int j, int tap);
     int row;
     int col;
-    row = 2 * (j / 2) + tap / 3;
-    col = 2 * (j % 2) + tap % 3;
-    if (row > 3 || col > 3) return 0;
-    return int'(feat_rec[x%Hist][16*t+4*row+col]);
+    row = 2 * (j / 2) + tap / Kernel;
+    col = 2 * (j % 2) + tap % Kernel;
+    if (row >= Side || col >= Side) return 0;
+    return int'(feat_rec[x%Hist][Side*Side*t+Side*row+col]);
   endfunction
 
   function automatic int conv_acc(int x, int p, int j);
@@ -236,7 +257,7 @@ module tb_sl_mac;
     s   = (x + 1) % Hist;
     sum = 0;
     for (int tap = 0; tap < Taps; tap++) begin
-      sum += window_value(x, p / 8, j, tap) * used_w[s][Taps*p+tap][j];
+      sum += window_value(x, p / Filters, j, tap) * used_w[s][Taps*p+tap][j];
     end
     return sum;
   endfunction
@@ -262,8 +283,8 @@ module tb_sl_mac;
     return 1'b1;
   endfunction
 
-  function automatic sl_acc_t expected_frame(int x);
-    sl_acc_t result;
+  function automatic acc_t expected_frame(int x);
+    acc_t result;
     int act[Acts];
     int s2;
     bit werr;
@@ -274,7 +295,7 @@ module tb_sl_mac;
         v = conv_acc(x, p, j) + cfg_rec[x%Hist].bias[p];
         if (v < 0) v = 0;
         v = rshift(v, cfg_rec[x%Hist].shift);
-        act[32*(p/8)+4*(p%8)+j] = (v > 255) ? 255 : v;
+        act[ConvCycles*Filters*(p/Filters)+ConvCycles*(p%Filters)+j] = (v > 255) ? 255 : v;
       end
     end
     for (int g = 0; g < Latents; g++) begin
@@ -312,7 +333,7 @@ module tb_sl_mac;
     int frame_x;
     int e;
     int bus_group;
-    logic [6:0] bus_word[10];
+    logic [RingWordW-1:0] bus_word[LanesPerWord];
     bit any_fail;
     int low_group;
     bit known;
@@ -327,7 +348,7 @@ module tb_sl_mac;
       if (evt !== '0) fail("evt_o during reset");
     end else begin
       if (exp_rep_known) begin
-        if (repair.valid !== exp_rep_valid || (exp_rep_valid && repair.group !== GroupW'(exp_rep_group))) begin
+        if (repair.valid !== exp_rep_valid || (exp_rep_valid && repair.group !== GroupBits'(exp_rep_group))) begin
           fail($sformatf(
                "repair_o %b/%0d expected %b/%0d",
                repair.valid,
@@ -468,21 +489,22 @@ module tb_sl_mac;
       end
     end
     wbus = '0;
-    for (int b = 0; b < 10; b++) begin
-      logic [5:0] w6;
-      w6 = (bus_group >= 0) ? sram[23*mac+bus_group][6*b+:6] : 6'($urandom());
+    for (int b = 0; b < LanesPerWord; b++) begin
+      logic [WeightW-1:0] w6;
+      w6 = (bus_group >= 0) ? sram[Groups*mac+bus_group][WeightW*b+:WeightW] : WeightW'($urandom());
       bus_word[b] = {^w6, w6};
       wbus.word[b] = bus_word[b];
     end
     for (int k = 0; k < 3; k++) begin
       wbus.valid[k] = (bus_group >= 0);
-      wbus.group[k] = (bus_group >= 0) ? GroupW'(bus_group) : GroupW'($urandom_range(Groups - 1));
+      wbus.group[k] = (bus_group >= 0) ? GroupBits'(bus_group) :
+          GroupBits'($urandom_range(Groups - 1));
     end
     if (corrupt_copies && $urandom_range(3) == 0) begin
       int k;
       k = $urandom_range(2);
       wbus.valid[k] = ~wbus.valid[k];
-      wbus.group[k] = GroupW'($urandom());
+      wbus.group[k] = GroupBits'($urandom());
     end
 
     // RING MODEL
@@ -490,9 +512,9 @@ module tb_sl_mac;
     low_group = -1;
     known = 1'b1;
     for (int n = 0; n < Lanes; n++) begin
-      logic [6:0] word;
-      if (n / 10 == bus_group) begin
-        mring[n][e] = bus_word[n%10];
+      logic [RingWordW-1:0] word;
+      if (n / LanesPerWord == bus_group) begin
+        mring[n][e] = bus_word[n%LanesPerWord];
         mknown[n][e] = 1'b1;
         word = mring[n][e];
       end else begin
@@ -501,7 +523,7 @@ module tb_sl_mac;
           known = 1'b0;
         end else if (^word) begin
           any_fail = 1'b1;
-          if (low_group < 0) low_group = n / 10;
+          if (low_group < 0) low_group = n / LanesPerWord;
         end
       end
       used_w[slot_x%Hist][n][mac] = int'($signed(word[5:0]));
@@ -557,8 +579,8 @@ module tb_sl_mac;
     delta = (m - ((cyc >= 7) ? cyc - 7 : cyc + 4) + Depth) % Depth;
     if (delta == Depth - 1) fail("flip_ring called in the cycle of its target");
     entry = int'((tabs + delta) % Depth);
-    flip_group = n / 10;
-    flip_lane = n % 10;
+    flip_group = n / LanesPerWord;
+    flip_lane = n % LanesPerWord;
     flip_pos = delta + 1;
     flip_bit = bit_index;
     ->flip_ev;
@@ -587,8 +609,8 @@ module tb_sl_mac;
   endfunction
 
   function automatic void drive_fcfg(conv_cfg_t value);
-    logic [$bits(sl_fcfg_t)-1:0] raw;
-    for (int b = 0; b < $bits(sl_fcfg_t); b++) raw[b] = 1'($urandom());
+    logic [$bits(fcfg_t)-1:0] raw;
+    for (int b = 0; b < $bits(fcfg_t); b++) raw[b] = 1'($urandom());
     fcfg = raw;
     fcfg.conv_shift = ShiftW'(value.shift);
     for (int p = 0; p < Pairs; p++) fcfg.conv_bias[p] = BiasW'(value.bias[p]);
@@ -677,7 +699,7 @@ module tb_sl_mac;
     // A flip in one copy of the active configuration
     run_to_cycle(2);
     @(cycle_done);
-    cfg_flip_bit = $urandom_range(24 * 16 + 3);
+    cfg_flip_bit = $urandom_range(Pairs * BiasW + ShiftW - 1);
     ->flip_ev;
     #0.01;
     cfg_flip_bit = -1;
@@ -714,7 +736,7 @@ module tb_sl_mac;
       int second;
       m = $urandom_range(Depth - 1);
       first = $urandom_range(Lanes - 1);
-      do second = $urandom_range(Lanes - 1); while (second / 10 == first / 10);
+      do second = $urandom_range(Lanes - 1); while (second / LanesPerWord == first / LanesPerWord);
       wait_mac((m + Depth - 3) % Depth);
       flip_ring(first, m, $urandom_range(6));
       flip_ring(second, m, $urandom_range(6));
@@ -733,7 +755,8 @@ module tb_sl_mac;
       wait_mac((m + Depth - 2) % Depth);
       q = -1;
       for (int g = Groups - 1; g >= 0; g--) if (load_pend[m][g]) q = g;
-      if (q >= 0 && !rep_pend[m]) flip_ring(10 * q + $urandom_range(3), m, $urandom_range(6));
+      if (q >= 0 && !rep_pend[m])
+        flip_ring(LanesPerWord * q + $urandom_range(3), m, $urandom_range(6));
       run_crossings(2);
     end
     while (load_busy()) @(cycle_done);
@@ -776,7 +799,8 @@ module tb_sl_mac;
     padded = 0;
     for (int j = 0; j < ConvCycles; j++) begin
       for (int tap = 0; tap < Taps; tap++) begin
-        if (2 * (j / 2) + tap / 3 > 3 || 2 * (j % 2) + tap % 3 > 3) padded += Pairs;
+        if (2 * (j / 2) + tap / Kernel >= Side || 2 * (j % 2) + tap % Kernel >= Side)
+          padded += Pairs;
       end
     end
     $display(
@@ -784,7 +808,8 @@ module tb_sl_mac;
         util_weighted, util_lane_cycles,
         100.0 * util_weighted / (util_lane_cycles == 0 ? 1 : util_lane_cycles), util_products,
         padded);
-    if (util_lane_cycles != Lanes * Depth || util_weighted != 2400 || util_products != 2400 - padded) begin
+    if (util_lane_cycles != Lanes * Depth || util_weighted != Products
+        || util_products != Products - padded) begin
       fail("multiplier utilization");
     end
     if (frames_checked < 150) fail("too few frames checked");
