@@ -113,6 +113,25 @@ proc budget_ports {name} {
   return $ports
 }
 
+# CLOCK REFERENCE
+# The port delays are taken from the clock at one of the unit's own flops
+# instead of the ideal edge at clk_i. At the top level the clock tree reaches
+# the flops of every unit at the same time, so a neighbour launches and
+# captures at this unit's insertion delay. Against the ideal edge every input
+# would need about 200 ps of hold buffers after CTS, and output hold would be
+# checked 200 ps too early. Before CTS the reference is the ideal edge.
+set reference_pin {}
+foreach pin [all_registers -edge_triggered -clock_pins] {
+  set cell [get_cells -of_objects $pin]
+  if {[string match "DFF*" [get_property [get_lib_cells -of_objects $cell] name]]} {
+    lappend reference_pin [get_full_name $pin]
+  }
+}
+if {[llength $reference_pin] == 0} {
+  error "unit.sdc: no flop clock pin in $::env(DESIGN_NAME)"
+}
+set reference_pin [get_pins [lindex [lsort $reference_pin] 0]]
+
 # APPLY THE BUDGET
 set budgeted {}
 foreach row $port_budget {
@@ -122,11 +141,11 @@ foreach row $port_budget {
   }
   set ports [budget_ports $name]
   if {$dir eq "in"} {
-    set_input_delay -max $max_delay -clock core_clock $ports
-    set_input_delay -min $min_delay -clock core_clock $ports
+    set_input_delay -max $max_delay -clock core_clock -reference_pin $reference_pin $ports
+    set_input_delay -min $min_delay -clock core_clock -reference_pin $reference_pin $ports
   } else {
-    set_output_delay -max $max_delay -clock core_clock $ports
-    set_output_delay -min $min_delay -clock core_clock $ports
+    set_output_delay -max $max_delay -clock core_clock -reference_pin $reference_pin $ports
+    set_output_delay -min $min_delay -clock core_clock -reference_pin $reference_pin $ports
   }
   foreach port $ports {
     lappend budgeted [get_full_name $port]
