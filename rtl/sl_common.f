@@ -1,6 +1,7 @@
 rtl/sl_pkg.sv
 rtl/prim/sl_voter.sv
 rtl/prim/sl_tmr_reg.sv
+rtl/prim/sl_release_mask.sv
 rtl/prim/sl_secded_enc.sv
 rtl/prim/sl_secded_dec.sv
 rtl/prim/sl_ram_flop.sv

@@ -57,8 +57,8 @@ module sl_slow_ctrl
   reg_rsp_t rsp;
   logic clear_counters;
   logic [NumEvents-1:0][CounterW-1:0] count;
-  logic [4:0] mismatch;
-  logic [2:0] armed_q;
+  logic [5:0] mismatch;
+  logic counting;  // mismatches counted, two cycles after the release
   logic tmr_evt_q;
   logic sda_oe_q;
 
@@ -171,32 +171,18 @@ module sl_slow_ctrl
       tmr_evt_q <= 1'b0;
       sda_oe_q  <= 1'b0;
     end else begin
-      tmr_evt_q <= armed_q[2] && |mismatch;
+      tmr_evt_q <= counting && |mismatch;
       sda_oe_q  <= pull;
     end
   end
 
-  // ARMING CHAIN
-  // The copies leave reset up to a cycle apart and may differ until all of
-  // them have loaded once. The chain passes through a flop of every reset,
-  // so mismatches count only after the last release.
-  always_ff @(posedge clk_i or negedge rst_ni[0]) begin
-    if (!rst_ni[0]) begin
-      armed_q[0] <= 1'b0;
-    end else begin
-      armed_q[0] <= 1'b1;
-    end
-  end
-
-  for (genvar k = 1; k < 3; k++) begin : g_arm
-    always_ff @(posedge clk_i or negedge rst_ni[k]) begin
-      if (!rst_ni[k]) begin
-        armed_q[k] <= 1'b0;
-      end else begin
-        armed_q[k] <= armed_q[k-1];
-      end
-    end
-  end
+  // RELEASE MASK
+  sl_release_mask u_release (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .counting_o(counting),
+      .mismatch_o(mismatch[5])
+  );
 
   always_comb begin
     evt_o = '0;

@@ -65,6 +65,8 @@ module sl_timing
   logic [HistAw-1:0] rd_addr;
   logic [HistAw-1:0] out_addr;
   logic hist_ecc;
+  logic counting;  // mismatches counted, two cycles after the release
+  logic release_mismatch;
   sl_evt_t evt_d;
   sl_evt_t evt_q;
 
@@ -166,10 +168,18 @@ module sl_timing
       .ecc_o      (hist_ecc)
   );
 
+  // RELEASE MASK
+  sl_release_mask u_release (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .counting_o(counting),
+      .mismatch_o(release_mismatch)
+  );
+
   // EVENTS
   always_comb begin
     evt_d = '0;
-    evt_d[EvTmrTiming] = count_mismatch || commit_mismatch;
+    evt_d[EvTmrTiming] = counting && (count_mismatch || commit_mismatch || release_mismatch);
     evt_d[EvFcmdCorrected] = fcmd_corrected;
     evt_d[EvFcmdDetected] = fcmd_detected;
     evt_d[EvOrbitError] = orbit_error;

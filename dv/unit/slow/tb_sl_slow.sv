@@ -361,8 +361,9 @@ module tb_sl_slow;
   // clear in time. The rule that a clear beats an event is the model's own.
   int clears_seen = 0;
 
+  // One synchronizer alone resets only its own copies, which the vote restores
   always @(posedge clk) begin
-    if (rst_sync != 3'b111) begin
+    if ($countones(rst_sync) < 2) begin
       for (int i = 0; i < NumEvents; i++) m_count[i] <= '0;
     end else if (dut.u_regfile.clear_counters_o) begin
       for (int i = 0; i < NumEvents; i++) m_count[i] <= '0;
@@ -462,6 +463,7 @@ module tb_sl_slow;
   // The monitors start once the reset has reached every flop, because the
   // flops start from random values.
   logic monitor_on = 1'b0;
+  logic upsets_planted = 1'b0;
   initial begin
     #0.1;
     rst_n = 1'b0;
@@ -475,7 +477,9 @@ module tb_sl_slow;
       lane_realign_q <= '0;
     end else begin
       if (!rst_n && sda_oe) fail("target pulled SDA while in reset");
-      if (rst_sync == 3'b111 && evt_dut !== '0) fail("slow control reported a mismatch");
+      if (rst_sync == 3'b111 && evt_dut !== '0 && !upsets_planted) begin
+        fail("slow control reported a mismatch");
+      end
       commit_req_q   <= commit_req;
       lane_realign_q <= lane_realign;
       if (commit_req !== 3'b000) begin
@@ -1098,6 +1102,29 @@ module tb_sl_slow;
     reg_check(16'h0306, 2);
   endtask
 
+  // A pulse on synchronizer 0, then an upset in one counter copy zero to
+  // five cycles later. Every upset must be counted in the cycle after it.
+  task automatic test_sync_pulse();
+    localparam int unsigned UpsetBit = EvPhaseError * CounterW;
+    reg_write1(16'h0002, 8'h02);
+    upsets_planted = 1'b1;
+    for (int d = 0; d < 6; d++) begin
+      @(negedge clk);
+      u_rst_gen.g_sync[0].u_sync.sync_q[1] = 1'b0;
+      #0.1;
+      if (dut.u_release.u_armed.g_copy[0].copy_q !== 2'b00) fail("synchronizer 0 pulse did not reach copy 0");
+      repeat (d) @(negedge clk);
+      dut.u_counters.u_count.g_copy[1].copy_q[UpsetBit] = 1'b1;
+      @(negedge clk);
+      if (evt_dut[EvTmrSlow] !== 1'b1) begin
+        fail($sformatf("counter copy upset %0d cycles after a synchronizer 0 pulse not counted", d));
+      end
+      wait_cycles(10);
+    end
+    upsets_planted = 1'b0;
+    reg_check(16'h0300, 2 * NumEvents);
+  endtask
+
   task automatic test_spikes();
     logic [7:0] data[$];
     spikes = 1'b1;
@@ -1209,6 +1236,7 @@ module tb_sl_slow;
     test_window();
     test_counters();
     test_atomic_read();
+    test_sync_pulse();
     test_spikes();
     test_abandon();
     test_standard_mode();

@@ -29,6 +29,7 @@ module tb_sl_timing;
   localparam int CmdLr = 2;
   localparam int CmdCr = 3;
   localparam sl_tcfg_t TcfgReset = '{latency: 5'd16, align: 4'd8, orbit_len: 12'd3564};
+  localparam logic [2:0] StaggeredLate[4] = '{3'b110, 3'b001, 3'b100, 3'b011};
 
   // CLOCK AND DUT
   logic clk = 1'b0;
@@ -175,7 +176,6 @@ module tb_sl_timing;
   int m_xw;
   int m_x0;
   sl_slot_e m_slot;
-  bit m_split;  // copies left disagreeing by a partial reset release
   int commits_done = 0;
 
   // Expected pulses and events of the current cycle
@@ -305,18 +305,15 @@ module tb_sl_timing;
     req = $countones(commit_req) >= 2;
     init = $countones(store_sts.init_done) >= 2;
     point = $countones(pointuse_done) >= 2;
+    // A staggered release is not an upset and counts nothing
     if (rst_n != 3'b111) begin
       st = m_state;
       model_reset();
       if ($countones(rst_n) >= 2 && (st == CommitCheck || req)) m_state = CommitCheck;
-      // The phase counter runs before the first slot, so copies released a
-      // cycle apart disagree for that cycle and the timing unit counts it.
-      m_split = rst_n != 3'b000;
+      if ($countones(rst_n) >= 2 && bx_marker) m_last_marker = t_now;
       if (init) fail("init_done during reset");
       return;
     end
-    if (m_split) n_evt[EvTmrTiming] = 1'b1;
-    m_split = 1'b0;
 
     // First slot
     if (!m_run && bx_marker) begin
@@ -994,6 +991,18 @@ module tb_sl_timing;
     reset_request(3'b001, 1, 1'b1);
     init_skew = '{0, 0, 0};
     reset_request(3'b000, 0, 1'b1);
+
+    // Staggered releases while markers run, with a marker in the first
+    // cycle after the first release
+    marker_on = 1'b1;
+    foreach (StaggeredLate[i]) begin
+      $display("staggered release, late copies %b, from t=%0d", StaggeredLate[i], t_now);
+      for (int k = 0; k < 3; k++) rst_release[k] = int'(StaggeredLate[i][k]);
+      rst_hold = (SlotCycles - pll_cyc) % SlotCycles + SlotCycles;
+      cycles(SlotCycles + 2);
+      wait_run();
+      crossings(8);
+    end
 
     if (n_corrected < 3 || n_detected < 3 || n_orbit_err < 3 || n_phase < 2 || n_hist_ecc < 2 ||
         n_link_reset < 2)
