@@ -309,8 +309,10 @@ register. Bus valid, group and the SRAM address are triplicated. After
 ``store_cmd_i.swap`` the active bank toggles and the loader delivers all
 253 words, one per cycle, each at its own MAC cycle, starting with slot
 ``M(x_w)``, then copies the new active bank to the shadow bank. A repair
-requested in MAC cycle ``m`` is read from the active bank and delivered in
-MAC cycle ``m`` of the next slot. A window access is granted or refused only
+requested in MAC cycle ``m`` is delivered in MAC cycle ``m`` of the next
+slot. It is read from the bank that was active at that slot's MAC cycle 0
+grant, kept in the triplicated ``slot_bank`` register, so a repair granted
+just after a swap still reads the old set for a slot that runs it. A window access is granted or refused only
 while the loader is idle and no check or swap pulse arrives, so it never
 takes a free cycle of the load or the copy.
 

@@ -38,14 +38,12 @@ module sl_weight_store
     logic              we;
     logic [SramAw-1:0] addr;
     sl_store_op_e      op;
-    logic              bank;   // active bank at the grant
     logic [GroupW-1:0] group;
     logic              last;
   } port_t;
 
   typedef struct packed {
     sl_store_op_e op;
-    logic bank;
     logic [GroupW-1:0] group;
     logic last;
     logic [SramAw-1:0] addr;
@@ -153,6 +151,31 @@ module sl_weight_store
       .copies_o  (active_copies),
       .mismatch_o(active_mismatch)
   );
+
+  // BANK OF THE SLOT BEING GRANTED
+  // A repair reads the bank latched at the grant for MAC cycle 0 of its slot,
+  // because reads granted in cycles 1 to 3 of x_w, after the swap, land in
+  // the last MAC cycles of a slot that still runs the old set. The old bank
+  // is not written before the copy step.
+  logic slot_bank;
+  logic slot_bank_q;
+  logic slot_bank_mismatch;
+
+  assign slot_bank = (grant_mac == '0) ? active_q : slot_bank_q;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  // Only the voted value is used.
+  sl_tmr_reg #(
+      .WIDTH(1)
+  ) u_slot_bank (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .d_i       ({3{slot_bank}}),
+      .q_o       (slot_bank_q),
+      .copies_o  (),
+      .mismatch_o(slot_bank_mismatch)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // SIGNALS OF THE PORT PIPELINE
   port_t port_d;
@@ -406,12 +429,11 @@ module sl_weight_store
   assign grant_scrub = scrub_read_req && !repair_req && !eng_req && !win_req && !wb_req;
 
   always_comb begin
-    port_d = '0;
-    port_d.bank = active_q;
+    port_d  = '0;
     wdata_d = eng_wdata;
     if (grant_repair) begin
       port_d.ce = 1'b1;
-      port_d.addr = {active_q, repair_word};
+      port_d.addr = {slot_bank, repair_word};
       port_d.op = StoreOpRepair;
       port_d.group = repair_group;
     end else if (grant_engine) begin
@@ -474,7 +496,6 @@ module sl_weight_store
   // reads it again.
   always_comb begin
     result_d.op = port_q.op;
-    result_d.bank = port_q.bank;
     result_d.group = port_q.group;
     result_d.last = port_q.last;
     result_d.addr = port_q.addr;
@@ -529,8 +550,7 @@ module sl_weight_store
 
   // WEIGHT BUS
   // Each copy of valid and group follows its own copy of the data stage.
-  // A repair read before a bank swap is dropped at delivery, and loader reads
-  // still in flight when the loader fails are dropped too.
+  // Loader reads still in flight when the loader fails are dropped.
   bus_t [2:0] bus_d;
   /* verilator lint_off UNUSEDSIGNAL */
   bus_t bus_q;  // voted copy for the assertions
@@ -543,7 +563,7 @@ module sl_weight_store
   for (genvar k = 0; k < 3; k++) begin : g_bus
     assign bus_d[k].valid = !read_double &&
         ((result_copies[k].op == StoreOpLoad && load_live) ||
-         (result_copies[k].op == StoreOpRepair && result_copies[k].bank == active_next));
+         result_copies[k].op == StoreOpRepair);
     assign bus_d[k].group = result_copies[k].group;
     assign wbus_o.valid[k] = bus_copies[k].valid;
     assign wbus_o.group[k] = bus_copies[k].group;
@@ -568,8 +588,7 @@ module sl_weight_store
   end
 
   assign wbus_o.word = word_q;
-  assign repair_delivered = (result_q.op == StoreOpRepair) && (result_q.bank == active_next) &&
-                            !read_double;
+  assign repair_delivered = (result_q.op == StoreOpRepair) && !read_double;
 
   // EVENTS
   // Copies leave reset up to a cycle apart and disagree until the last one
@@ -579,8 +598,9 @@ module sl_weight_store
   logic [1:0] released_q;
   logic tmr_mismatch;
 
-  assign tmr_mismatch = active_mismatch || repair_mismatch || eng_mismatch || win_mismatch ||
-                        scrub_mismatch || port_mismatch || result_mismatch || bus_mismatch;
+  assign tmr_mismatch = active_mismatch || slot_bank_mismatch || repair_mismatch || eng_mismatch ||
+                        win_mismatch || scrub_mismatch || port_mismatch || result_mismatch ||
+                        bus_mismatch;
 
   always_comb begin
     evt_d = '0;
@@ -638,6 +658,69 @@ module sl_weight_store
   assert property (@(posedge clk_i) disable iff (rst_ni != 3'b111)
     port_q.ce && port_q.we |-> port_q.op inside {StoreOpInit, StoreOpCopyWrite, StoreOpWinWrite,
                                                  StoreOpScrubWrite});
+
+  // Ring repair
+  localparam int unsigned RequestToBus = CFG.slot_cycles - 1;  // to MAC cycle m of the next slot
+
+  function automatic logic [CycleW-1:0] mac_cycle_of(input logic [CycleW-1:0] cyc);
+    return (cyc >= CycMac0) ? cyc - CycMac0 : cyc + CycleW'(CFG.slot_cycles) - CycMac0;
+  endfunction
+
+  // MAC cycle of the parity failure named by a request in crossing cycle cyc
+  function automatic logic [CycleW-1:0] failed_mac(input logic [CycleW-1:0] cyc);
+    return (mac_cycle_of(cyc) == '0) ? CycleW'(CFG.slot_cycles - 1) : mac_cycle_of(cyc) - 1'b1;
+  endfunction
+
+  function automatic logic [BankAw-1:0] repair_target(input logic [CycleW-1:0] cyc,
+                                                      input logic [GroupW-1:0] group);
+    return BankAw'(failed_mac(cyc)) * BankAw'(Groups) + BankAw'(group);
+  endfunction
+
+  // A request sampled before a reset would be compared with the pipeline after
+  // it, so the checks start only once the initialization is done again.
+  a_repair_grant :
+  assert property (@(posedge clk_i) disable iff (rst_ni != 3'b111) init_done && $past(
+      repair_in, RequestToBus - ReadAhead
+  ) |-> grant_repair && port_d.addr[BankAw-1:0] == repair_target(
+      $past(phase.cyc, RequestToBus - ReadAhead), $past(repair_i.group, RequestToBus - ReadAhead)
+  ));
+  a_repair_requested :
+  assert property (@(posedge clk_i) disable iff (rst_ni != 3'b111) grant_repair |-> $past(
+      repair_in, RequestToBus - ReadAhead
+  ));
+  a_repair_bus :
+  assert property (@(posedge clk_i) disable iff (rst_ni != 3'b111) init_done && $past(
+      repair_in, RequestToBus
+  ) |-> wbus_o.valid == {3{!$past(
+      read_double
+  )}});
+  a_repair_bus_group :
+  assert property (@(posedge clk_i) disable iff (rst_ni != 3'b111) init_done && $past(
+      repair_in, RequestToBus
+  ) && wbus_o.valid != '0 |-> wbus_o.group == {3{$past(
+      repair_i.group, RequestToBus
+  )}});
+
+  // Repair bank
+  // The delivery slot runs the set of the bank that was active at the grant
+  // for its MAC cycle 0, grant_mac cycles ago.
+  a_repair_bank_first :
+  assert property (@(posedge clk_i) disable iff (rst_ni != 3'b111)
+    grant_repair && grant_mac == '0 |-> port_d.addr[BankAw] == active_q);
+  for (genvar m = 1; m < MacCycles; m++) begin : g_repair_bank
+    a_repair_bank :
+    assert property (@(posedge clk_i) disable iff (rst_ni != 3'b111) $past(
+        phase.run, m
+    ) && grant_repair && grant_mac == MacW'(m) |-> port_d.addr[BankAw] == $past(
+        active_q, m
+    ));
+  end
+
+  // Scrub write-back
+  a_scrub_fresh :
+  assert property (@(posedge clk_i) disable iff (rst_ni != 3'b111)
+    port_q.ce && port_q.we && port_q.op != StoreOpScrubWrite |->
+      !(wb_req && port_q.addr == wb_addr) && !(scrub_post && port_q.addr == result_q.addr));
 `endif
 
 endmodule

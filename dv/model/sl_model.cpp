@@ -574,7 +574,8 @@ void Model::commit_request(const RegWrite& write, int x) {
   for (int w = 0; w < kBankWords; w++) words[w] = bank_[active_bank_ ? 0 : 1][w];
   sets_.push_back(weights_from_words(words));
   configs_.push_back(config_from_shadow(shadow_));
-  for (int y = std::max(0, rec.armed_lo); y < x && y < static_cast<int>(timebase_.size()); y++) {
+  // The window check of crossing x has run before its writes, so x counts too
+  for (int y = std::max(0, rec.armed_lo); y <= x && y < static_cast<int>(timebase_.size()); y++) {
     const Crossing& c = timebase_[y];
     if (c.bx == c.orbit_len - 25 + c.align || (c.orbit_err && c.bx == 0))
       note("commit window may start at crossing " + std::to_string(y) + " before the write has landed");
@@ -770,7 +771,13 @@ void Model::prepare() {
       if (rec->failed < 0) {
         rec->first = std::max(rec->load_done, x + align);
         rec->pending_end_lo = std::max(rec->first + 5, rec->load_done + 46);
-        rec->pending_end_hi = rec->pending_end_lo + 40;
+        // Load, copy at four cycles per word and the x_0 frame end within
+        // 1,283 cycles of x_w, and each ring repair can add a crossing
+        int repairs = 0;
+        for (const RingFlip& flip : stim_.flips) {
+          if (flip.read_crossing >= rec->landed_lo && flip.read_crossing <= rec->window + 117) repairs++;
+        }
+        rec->pending_end_hi = std::max(rec->pending_end_lo + 40, rec->window + 117 + repairs);
       }
     }
     c.orbit_len = static_cast<int16_t>(orbit_len);
@@ -849,39 +856,21 @@ void Model::prepare() {
 
 // RING REPAIRS
 // A word that fails parity in MAC cycle m of a slot is repaired in cycle m of
-// the next slot. When the bank swap of a commit falls in between, the
-// repair may be dropped, and the word then fails once more in the next slot.
+// the next slot, from the bank of the set that slot uses.
 void Model::ring_repairs() {
   for (const RingFlip& flip : stim_.flips) {
     int m = flip.mac_cycle;
     int slot = m < 4 ? flip.read_crossing + 1 : flip.read_crossing + 2;
-    for (int pass = 0; pass < 2; pass++) {
-      int frame = m < 4 ? slot - 1 : slot - 2;
-      if (frame < 0 || frame >= timebase_size()) break;
-      ring_flagged_[frame] = true;
-      int set = timebase_[frame].weight_set;
-      if (set >= 0 && flip.bit < 6) {
-        int value = lane_weight(sets_[set], flip.lane, m);
-        ring_faults_[frame].push_back({flip.lane, m, sign6_value((value & 0x3F) ^ (1 << flip.bit))});
-      }
-      int64_t use = int64_t(slot) * kSlotCycles + 7 + m;
-      int delivery = static_cast<int>((use + kSlotCycles) / kSlotCycles);
-      const CommitRecord* swap = nullptr;
-      for (const CommitRecord& rec : commits_) {
-        int64_t at = int64_t(rec.window) * kSlotCycles;
-        if (rec.window >= 0 && at > use && at <= use + kSlotCycles) swap = &rec;
-      }
-      if (!swap || !flip.dropped) {
-        counter_event(kCntRingRepair, delivery);
-        break;
-      }
-      slot++;
-      if (slot >= swap->window) {
-        // The loader may rewrite the word before it is used again
-        counter_span(kCntRingRepair, delivery, delivery + 2, 0, 1);
-        break;
-      }
+    int frame = m < 4 ? slot - 1 : slot - 2;
+    if (frame < 0 || frame >= timebase_size()) continue;
+    ring_flagged_[frame] = true;
+    int set = timebase_[frame].weight_set;
+    if (set >= 0 && flip.bit < 6) {
+      int value = lane_weight(sets_[set], flip.lane, m);
+      ring_faults_[frame].push_back({flip.lane, m, sign6_value((value & 0x3F) ^ (1 << flip.bit))});
     }
+    int64_t use = int64_t(slot) * kSlotCycles + 7 + m;
+    counter_event(kCntRingRepair, static_cast<int>((use + kSlotCycles) / kSlotCycles));
   }
 }
 
@@ -1173,6 +1162,10 @@ void Model::step() {
     if (lane.locked && lane.delay >= c.align) {
       lane_drop(lane);
       lane.refused = true;
+      // Whether the aligned read of the switch crossing still sees the lane
+      // locked is not specified. If it does, the entry of r - A is not yet
+      // written and one stamp mismatch is counted in a RELOAD frame.
+      counter_span(kCntStamp, x, x, 0, 1);
     }
   }
 

@@ -217,7 +217,6 @@ struct RingFlip {
   int lane = 0;
   int mac_cycle = 0;
   int bit = 6;  // 6 is the parity bit
-  bool dropped = false;  // outcome when a bank swap falls between the repair read and its delivery
 };
 
 struct SramFlip {

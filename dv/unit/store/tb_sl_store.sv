@@ -170,10 +170,10 @@ module tb_sl_store;
   longint swap_time = 0;
   bit loading = 1'b0;
   bit active_model = 1'b0;
+  bit slot_model = 1'b0;  // bank of the set run by the slot on the bus
   int load_next[MacCycles];
   longint repair_at[$];
   int repair_group_at[$];
-  bit repair_drop_at[$];
   longint last_load_time = 0;
   int last_load_slot = 0;
   int first_load_seq = -1;
@@ -209,6 +209,7 @@ module tb_sl_store;
         group[i] = maj({wbus.group[2][i], wbus.group[1][i], wbus.group[0][i]});
       end
       mac = mac_of(int'(cyc));
+      if (mac == 0) slot_model = active_model;
 
       // copies agree
       if (wbus.valid[0] != wbus.valid[1] || wbus.valid[1] != wbus.valid[2])
@@ -224,19 +225,13 @@ module tb_sl_store;
       // expected repair here
       is_repair = 1'b0;
       if (repair_at.size() > 0 && repair_at[0] == now) begin
-        if (repair_drop_at[0]) begin
-          if (valid) fail("repair read before the swap was delivered after it");
-          if (evt[EvRingRepair]) fail("dropped repair was counted");
-        end else begin
-          is_repair = 1'b1;
-          if (!valid || group != GroupW'(repair_group_at[0])) begin
-            fail($sformatf("repair of group %0d missing at its MAC cycle", repair_group_at[0]));
-          end
-          if (!evt[EvRingRepair]) fail("delivered repair not counted");
+        is_repair = 1'b1;
+        if (!valid || group != GroupW'(repair_group_at[0])) begin
+          fail($sformatf("repair of group %0d missing at its MAC cycle", repair_group_at[0]));
         end
+        if (!evt[EvRingRepair]) fail("delivered repair not counted");
         void'(repair_at.pop_front());
         void'(repair_group_at.pop_front());
-        void'(repair_drop_at.pop_front());
       end else if (evt[EvRingRepair]) begin
         fail("repair event without an expected repair");
       end
@@ -261,7 +256,7 @@ module tb_sl_store;
           end
         end
         word_index = Groups * mac + int'(group);
-        expected   = bank_model[active_model][word_index];
+        expected   = bank_model[slot_model][word_index];
         for (int b = 0; b < LanesPerWord; b++) begin
           logic [WeightW-1:0] weight;
           weight = expected[WeightW*b+:WeightW];
@@ -356,11 +351,10 @@ module tb_sl_store;
     end
   endtask
 
-  task automatic send_repair(input int group, input bit drop);
+  task automatic send_repair(input int group);
     repair <= '{valid: 1'b1, group: GroupW'(group)};
     repair_at.push_back(now + 1 + 10);
     repair_group_at.push_back(group);
-    repair_drop_at.push_back(drop);
     @(posedge clk);
     repair <= '0;
   endtask
@@ -489,10 +483,10 @@ module tb_sl_store;
     end
     if (sts.active_bank != 3'b000) fail($sformatf("%s: bank 1 active after reset", name));
     active_model = 1'b0;
+    slot_model = 1'b0;
     loading = 1'b0;
     repair_at.delete();
     repair_group_at.delete();
-    repair_drop_at.delete();
     cycles(2);
     nonzero = 0;
     for (int a = 0; a < SL_CFG.sram_words; a++) begin
@@ -561,9 +555,9 @@ module tb_sl_store;
     // REPAIR
     repair0 = cnt_repair;
     until_cycle(10);  // MAC cycle 3, a head failed in MAC cycle 2
-    send_repair(5, 1'b0);
+    send_repair(5);
     until_cycle(1);  // MAC cycle 5
-    send_repair(22, 1'b0);
+    send_repair(22);
     cycles(30);
     if (cnt_repair != repair0 + 2) fail("repairs not counted");
 
@@ -633,9 +627,17 @@ module tb_sl_store;
     copies0 = cnt_copy_done;
     repair0 = cnt_repair;
     until_cycle(0);  // crossing x_w - 1, MAC cycle 4
-    send_repair(3, 1'b0);
+    send_repair(3);
     until_cycle(3);  // MAC cycle 7, delivered in cycle 2 of x_w
-    send_repair(8, 1'b1);
+    send_repair(8);
+
+    // These three are read after the swap and still belong to the old set
+    until_cycle(5);
+    send_repair(17);
+    until_cycle(6);
+    send_repair(20);
+    until_cycle(7);
+    send_repair(1);
     swap_banks();
     window_done = 1'b0;
     scrub_during_load = 1'b0;
@@ -655,7 +657,7 @@ module tb_sl_store;
     join_none
     repeat (5) until_cycle(0);
     until_cycle(1);  // MAC cycle 5, collides with the loader in the next slot
-    send_repair(11, 1'b0);
+    send_repair(11);
     while (loading) begin
       @(posedge clk);
       if (cnt_single != single0 && now < swap_time + Groups * MacCycles) scrub_during_load = 1'b1;
@@ -664,7 +666,7 @@ module tb_sl_store;
     if (scrub_during_load) fail("scrubber used the port during the load");
     check_load_timing("second load", Groups + 1, swap_seq);
     check_rings("second load");
-    if (cnt_repair != repair0 + 2) fail("second commit repairs counted wrongly");
+    if (cnt_repair != repair0 + 6) fail("second commit repairs counted wrongly");
     wait_copy(copies0);
     if (!window_done || window_done_time <= copy_done_time) begin
       fail("window access served before the copy ended");
