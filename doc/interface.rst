@@ -94,6 +94,12 @@ After reset the weight store writes every SRAM word with a zero codeword
 (512 cycles) and frames are empty with ``NOT_LOADED`` until the first
 commit has loaded a weight set.
 
+A reset asserted while frames flow takes effect at once, at any slot phase,
+and the block then starts exactly as after power-up. Frames that have not
+left are lost, and the first slot follows the rule below. The shadow
+registers are back at their reset values, and frames stay empty with
+``NOT_LOADED`` until a weight set has been loaded and committed again.
+
 A reset leaves each part of the block as below.
 
 .. list-table::
@@ -127,7 +133,9 @@ triplicated state only when at least two of its copies are out of reset,
 because the two copies still in reset outvote the third. The copies leave
 reset at most one cycle apart. A request in the first cycle after only one
 copy has left reset is therefore dropped, and one in the first cycle after
-the second copy has left reset is taken.
+the second copy has left reset is taken. Copies released a cycle apart
+disagree until the late copy has loaded once. Such a release is not an
+upset, and the mismatch counters (0 to 6) do not count it.
 
 A pulse on one synchronizer output (for example after an upset) resets
 that copy of every triplicated register alone, and the vote restores it
@@ -853,6 +861,15 @@ normal case, tagged ``N - 27`` to ``N - 1``. Because the loader needs 253
 SRAM reads at one per cycle, it finishes 23 crossings after ``x_w`` when no
 repair takes its cycles.
 
+A commit ends (applied, refused or failed) within ``N + 142`` crossings of
+the ``COMMIT`` write, or of ``INIT_DONE`` for a commit taken before it,
+with ``N`` the orbit length active while it is armed. The check takes at
+most 258 cycles and the armed wait at most ``N`` crossings. From ``x_w`` the
+load, the copy into the shadow bank at four cycles per word and the frame
+read in ``x_0`` take at most 1,283 cycles, so a commit is pending for at
+most 1,541 cycles outside its armed wait. Each ring repair served while the
+commit is pending can add one crossing.
+
 If the loader meets a double error (possible only through an upset after
 the check), the commit ends with ``LOAD_FAIL``, every later frame is empty
 with ``NOT_LOADED`` and shadow writes reopen. Software rewrites the shadow
@@ -912,8 +929,11 @@ Meeting requests
        initialization, check, load or copy runs, then for a free cycle.
        The scrubber uses what is left.
    * - Repair and loader on the weight bus
-     - Repair wins. The repair carries its bank and is dropped when the
-       bank roles changed between its read and its delivery.
+     - Repair wins. A repair is read from the bank of the set that its
+       delivery slot runs, which for slot ``M(x)`` is the bank active in
+       cycle 4 of crossing ``x``. A repair delivered into ``M(x_w - 1)``
+       after the swap therefore reads the old active bank, which stays
+       intact until the copy.
    * - Window write and scrubber write-back to one address
      - The window write wins and the pending write-back is cancelled.
    * - Shadow write while a commit is pending

@@ -134,8 +134,7 @@ takes a single error to be written back by the scrubber within 160
 crossings, because the specification gives no scrub period, and tests read
 nothing of such a word in between. Where the specification leaves an outcome
 open, the harness builds one model for each outcome and keeps the closest.
-These outcomes are the loader slot that meets a double error and whether a
-repair read before a bank swap and delivered after it is dropped.
+This outcome is the loader slot that meets a double error.
 
 Encoder checks
 --------------
@@ -164,7 +163,8 @@ latent on them.
 Formal proofs
 -------------
 
-``make formal`` runs two SymbiYosys proofs, both unbounded (``abc pdr``).
+``make formal`` runs the SymbiYosys proofs of this section. The triplicated
+register and the output strobe are proved unbounded (``abc pdr``).
 
 - ``sl_tmr_reg``: the voted output never differs from an unprotected
   reference under any single-copy upset, and the copies agree again one
@@ -185,6 +185,153 @@ assertions, and ``unit-prim`` runs them in Verilator under random upsets.
 Both proofs were checked against planted faults (a voter that follows one
 copy, an extra strobe cycle, a strobe vote that follows one copy), which
 they reject.
+
+Weight store
+~~~~~~~~~~~~
+
+The weight-store harness (``sl_store_port_fv``) drives the real
+``sl_weight_store`` at full size. Its slot counter runs once started, commit
+pulses come only while the loader is idle, window requests are held until
+their response, and any repair group below 23 may be requested in any cycle.
+The SRAM macros are cut points, so every read returns an arbitrary word with
+or without single and double errors. The three reset copies are released
+together and no flop is upset. Three tasks of ``sl_store_port.sby`` prove
+these properties unbounded with ``abc pdr``:
+
+- ``grant``: at most one requester gets the SRAM port in a cycle, only a
+  requester that asks is granted, and the next SRAM access is the granted
+  requester's operation.
+- ``repair``: a request raised in the cycle after MAC cycle ``m`` of slot
+  ``x`` for group ``q`` is granted 7 cycles later, in the grant cycle whose
+  read reaches the bus in MAC cycle ``m`` of slot ``x + 1``, and it reads
+  word ``23m + q`` of the bank that was active when slot ``x + 1`` took
+  its MAC cycle 0 grant, which is the bank of the set that slot runs. In MAC
+  cycle ``m`` of slot ``x + 1`` the bus carries that word with all three
+  valid copies set and group ``q``. If the read had a double error, the bus
+  is idle in that cycle instead. The repair requester is never granted
+  without such a request.
+- ``scrub``: a scrub write-back lands only on the address whose scrub read
+  produced it and writes that read's corrected word. No SRAM write to that
+  address comes between the read and the write-back.
+
+Every copy of a triplicated register has the same input in this harness, so
+the script merges the copies (``opt_merge``). This keeps the model exact.
+Without the merge, the scrub proof was stopped undecided after 13 minutes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Result
+     - Time
+   * - ``grant``
+     - proved
+     - 2 to 13 s
+   * - ``repair``
+     - proved
+     - 5 to 51 s
+   * - ``scrub``
+     - proved
+     - 28 to 181 s
+
+The times span three runs on an 8-core machine that other jobs shared.
+
+The RTL carries the same properties as concurrent assertions
+(``a_one_grant``, ``a_repair_grant``, ``a_repair_requested``,
+``a_repair_bus``, ``a_repair_bus_group`` and ``a_scrub_fresh``), which
+``unit-store`` and the top-level tests check in Verilator. We planted six
+faults, each in its own copy of the RTL, and each made its assertion fire
+in ``unit-store`` and its proof fail, with a counterexample just after the
+512-cycle SRAM initialization:
+
+- the write-back granted beside a window access (``a_one_grant``),
+- the repair read one cycle early (``a_repair_requested``),
+- the repair read one word off (``a_repair_grant``),
+- a repair delivered across a bank swap (``a_repair_bus``),
+- a repair delivered with the wrong group (``a_repair_bus_group``),
+- a pending write-back that a window write does not cancel
+  (``a_scrub_fresh``).
+
+These six faults were planted in the RTL from before the repair read the
+bank of its delivery slot, when a repair across a swap was still dropped.
+After that change the ``repair`` task and ``unit-store`` pass on the new RTL
+and reject the old one, which reads the new bank for a repair delivered
+into ``M(x_w - 1)``.
+
+Commit sequencer
+~~~~~~~~~~~~~~~~
+
+Two harnesses share ``sl_commit_env_fv``, in which the real slot counter
+drives the real commit sequencer and weight store at full size. The SRAM
+macros are cut points, so a check, a load or a copy may meet a double error
+in any word. The shadow timing registers hold a legal value that does not
+change while a commit is pending, the weight window is idle (it is served
+only below the loader and only while the loader is idle), and the frame
+builder's point-of-use counter is rebuilt from the switch pulse. The reset
+copies are released together and no flop is upset.
+
+- ``sl_commit_bound``: with no ring repair, a commit is pending for at most
+  1,541 cycles outside its armed wait, counted from ``INIT_DONE``. The BX
+  counter stays below ``N`` and steps by one at every boundary without an
+  orbit error, ``L``, ``A`` and ``N`` do not change while the commit is
+  armed, and the window starts at the first boundary to BX ``N - 25 + A`` or
+  at an orbit error. Together these give the bound of the interface
+  specification. ``abc pdr`` did not close this proof in 25 minutes, so the
+  harness also states the invariants that make it inductive (the loader's
+  progress and port pipeline against cycles counted from ``x_w``, the BX
+  counter against those crossings, and the point-of-use counter), and
+  ``smtbmc`` proves all of them together by 4-step induction.
+- ``sl_commit_sets``: each ring word is reduced to the SRAM bank it was read
+  from, taken from the address in the port register two cycles before the
+  bus. One word is followed, at a group and crossing cycle chosen by two
+  free constants. Whenever the slot state that the MAC array takes in
+  crossing cycle 7 names a set, the word in use must come from the bank that
+  was active at the last switch pulse. A repair of any group may be
+  requested in any cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Result
+     - Time (``make formal``)
+   * - ``sl_commit_bound``
+     - proved unbounded (induction)
+     - 18 s
+   * - ``sl_commit_sets``
+     - undecided, not part of ``make formal``
+     - time-out at 180 s, and at 2,400 s in one longer run
+
+The bound proof rejects two copies of the RTL with a planted fault (a copy
+state held to the next orbit boundary, and a window BX one too high).
+
+The weight-set proof found a real fault before it could close. In cycle 0
+of ``x_w`` the bank roles swap, and a repair granted in cycles 1 to 3 of
+``x_w`` read the new active bank. It was delivered in MAC cycles 8 to 10 of
+``M(x_w - 1)``, which still runs the old set, so the dense layer of the
+frame read in ``x_w - 3`` used one word of the new set. ``a_set_words``
+fired in a copy of ``ring_commit`` with one more ring flip. The weight
+store now reads every repair from the bank that was active at the MAC
+cycle 0 grant of its delivery slot, and ``ring_swap`` covers the case. On
+the fixed RTL ``abc pdr`` still does not close the proof (no counterexample
+after 180 s, nor after 2,400 s in one longer run), so ``make formal`` leaves
+it out and ``make formal-commit_sets`` runs it. A bounded run of the harness
+before the fix (``abc bmc3``, two groups per MAC cycle) reached 570 steps
+of the roughly 720 that a counterexample needs.
+
+The same properties are checked in simulation. ``a_armed_wait`` in
+``sl_commit_seq`` counts the crossings of the armed wait against ``N``.
+``dv/formal/sl_commit_sva_fv.sv`` is bound into ``sl_top`` by the top-level
+build and holds ``a_commit_busy_bound`` (the cycle bound, widened by 11
+cycles for every repair granted while the commit is pending) and
+``a_set_words`` (all 253 ring words followed). ``a_armed_wait`` holds in
+``unit-timing``, and all three hold in ``ring_commit`` (three seeds),
+``commit_sram`` and ``uc4`` (two seeds each), ``load_fail`` and
+``reset_commit``. Each fired on a copy of the RTL with one planted fault:
+a window BX that is never matched
+(``a_armed_wait``, in ``unit-timing``), a copy state held to the next orbit
+boundary (``a_commit_busy_bound``, in ``uc4``) and load slots marked with
+the set (``a_set_words``, in ``uc4``).
 
 Planted bugs
 ------------
@@ -258,9 +405,11 @@ list of nets. None of them is part of CI.
      - Icarus Verilog 13
      - The netlist starts from X (no initial values), with ``out_strobe``
        and ``sda_oe`` unknown before ``rst_n`` falls. Outputs are zero in
-       reset, and from the first slot on, for 40 crossings, ``out_strobe``,
+       reset, and from the first slot on, for 60 crossings, ``out_strobe``,
        ``sda_oe`` and the 12 status bits of ``out_data`` are known in every
        cycle and ``out_strobe`` is high in cycle 0 of every crossing from 1.
+       The SRAM initialization must end 512 to 528 cycles after the release,
+       and at least 110 cycles are checked after it.
    * - ``gl-top``
      - Verilator
      - One test of the top-level harness on the netlist (``GL_TEST``,
@@ -274,23 +423,24 @@ list of nets. None of them is part of CI.
        within two crossings, and a flip is applied only when every register
        agrees.
 
-We keep one Verilator model for ``gl-top`` and ``gl-upset``. The state
-variable of every flop cell is made public (``dv/gl/sl_gl.vlt``), and the
-driver flips it between two clock edges. Verilator decodes the escaped
-instance names of the netlist, so the harness finds the SRAM macros under
-their RTL scope names. The weight rings and convolution sums are flattened
-into cells, so the harness asks for them only in tests that flip rings or
-dump sums. The tests that run on the netlist are therefore those without
-ring flips or encoder dumps.
+We keep one Verilator model for ``gl-top`` and ``gl-upset``. The PDK flop
+models wait on a timing-check notifier, which Verilator schedules per flop,
+so its run time grew with the square of the flop count. The Verilator build
+therefore takes its flops and latches from ``dv/gl/sl_gl_cells.v``, two-state
+models written from the Liberty ``ff`` and ``latch`` groups, and the
+combinational cells from the PDK. Icarus keeps every PDK model. Only the
+copy flops of the triplicated registers are public: ``gl-build`` gives them
+a ``_copy`` cell variant, found by instance name, and the driver flips their
+state between two clock edges. The C++ is split at 2,000 statements per
+function and compiled at ``-O0``.
 
 Results
 ~~~~~~~
 
-``gl-xstart`` was run on the netlist of the current RTL, from a ``make
-synth`` that took 36 minutes here and reported 2,969 flops in each of the
-three copies. The Verilator build was tried on the netlist of the RTL
-before the normalizer rewrite and the majority reset (2,966 flops per
-copy).
+The netlist came from a ``make synth`` of the RTL before the release mask,
+the configuration-sized ports and the repair-bank fix (293,928 cells, 2,969
+flops in each of the three copies). The machine's load average was 17 to 33
+during these runs, so the times are wall-clock under that load.
 
 .. list-table::
    :header-rows: 1
@@ -298,27 +448,30 @@ copy).
    * - Target
      - Result
      - Time
+   * - ``gl-build``
+     - built, 273 C++ files, peak 5.4 GB
+     - 3,720 s of verilation (1,760 s of CPU), 553 s of C++
    * - ``gl-xstart``
-     - 440 cycles checked over 40 crossings, 39 frames, no unknown output.
-       The frames are empty with ``STAMP`` during the warm-up, then empty
-       with ``NOT_LOADED``.
-     - 38 to 72 s to compile and 137 to 193 s to run
+     - 660 cycles over 60 crossings, 168 of them after the initialization,
+       59 frames, no unknown output
+     - 106 s to compile, 480 s to run
    * - ``gl-top``
-     - not run, the Verilator build was stopped before it finished
-     - 56 minutes of verilation at 8.2 GB, then 27 minutes for one of the
-       four C++ class files and over 35 minutes for another, at up to
-       6.6 GB each
+     - ``smoke`` passes: weights loaded and committed, every frame compared
+       with the model
+     - 377 s
    * - ``gl-upset``
-     - not run, same model
-     -
+     - 300 flips into all 45 triplicated registers (260 flops), every frame
+       matches the model, the copies agree again within two cycles, no
+       latent flip
+     - 807 s for 11,838 crossings
+
+The registers hit include the slot phase, the sequence, BX and orbit
+counters, the commit state, the active bank and the register file. The
+``gl-upset`` run placed its commit with its own copy of the commit search,
+which has since been replaced by the shared ``place_commit`` with the same
+start, step and span, and it was not run again.
 
 Only ``gl-xstart`` is short enough for CI, and only once a netlist is at
-hand, because ``make synth`` is not part of CI. The Verilator targets need
-more than an hour and a half to build.
-
-Icarus runs the netlist at about 2.5 cycles per second on this machine, so
-a harness test of tens of thousands of cycles is out of its reach, and
-``gl-xstart`` ends before the weight store has finished its SRAM
-initialization. Verilator spends most of its time in its front end: a
-quarter of the netlist takes 90 seconds to lint, and the whole netlist did
-not finish linting in ten minutes.
+hand, because ``make synth`` is not part of CI. Verilator spends most of
+the build in one inlining step whose time grows with the square of the
+number of cells of one type (45,406 ``DFFHQx4``).

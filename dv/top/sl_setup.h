@@ -183,6 +183,32 @@ inline int standard_setup(Segment& seg, const Setup& setup) {
 
 inline void clear_all(Segment& seg, int crossing) { seg.write(crossing, 0x0002, {0x06}); }
 
+// COMMIT PLACEMENT
+struct CommitSearch {
+  int span = 400;  // crossings tried from the first one
+  int step = 4;
+  int commits = 0;  // commits the preview must hold, 0 for any number
+  std::function<void(Segment&)> follow;  // transfers queued behind the COMMIT on every trial
+};
+
+// The COMMIT write starts at the first crossing tried at which the model can
+// tell the window crossing whatever the landing crossing. The record is the
+// preview's last commit, and its window stays -1 when no crossing works.
+inline CommitRecord place_commit(Segment& seg, int from, const CommitSearch& search = {}, int* op = nullptr) {
+  for (int start = from; start < from + search.span; start += search.step) {
+    Segment trial = seg;
+    int commit = trial.write(start, 0x0002, {0x01});
+    if (search.follow) search.follow(trial);
+    Model preview = trial.preview();
+    if (!preview.problems().empty()) continue;
+    if (search.commits > 0 && static_cast<int>(preview.commits().size()) != search.commits) continue;
+    seg = trial;
+    if (op) *op = commit;
+    return preview.commits().back();
+  }
+  return CommitRecord{};
+}
+
 inline std::array<LinkSetup, kLinks> mixed_links(uint64_t seed, int max_delay) {
   Random random(seed);
   std::array<LinkSetup, kLinks> links{};

@@ -344,21 +344,6 @@ int last_op(const Segment& seg) { return static_cast<int>(seg.i2c.ops().size()) 
 
 int shadow_bank(const Segment& seg, int crossing) { return seg.preview().timebase(crossing).active_bank ? 0 : 1; }
 
-// The COMMIT write starts at the first crossing from the one given at which
-// the model can tell the window crossing whatever the landing crossing.
-CommitRecord place_commit(Segment& seg, int crossing) {
-  for (int start = crossing; start < crossing + 400; start += 4) {
-    Segment trial = seg;
-    trial.write(start, 0x0002, {0x01});
-    Model preview = trial.preview();
-    if (preview.problems().empty()) {
-      seg = trial;
-      return preview.commits().back();
-    }
-  }
-  return CommitRecord{};
-}
-
 std::vector<Segment> unbuilt(const char* why) {
   printf("  %s\n", why);
   return {};
@@ -396,8 +381,7 @@ Segment traffic_setup(uint64_t seed, Setup& setup, int* traffic) {
 
 // Ring parity failures around three commits: in the swap's slot after the
 // swap, in the first frame of the new set, in the slot before the swap's slot
-// and in the swap's slot before the swap. A repair read before the swap and
-// delivered after it may be dropped, and both outcomes are model variants.
+// and in the swap's slot before the swap.
 std::vector<Segment> test_ring_commit(uint64_t seed) {
   Setup setup;
   int at = 0;
@@ -413,22 +397,42 @@ std::vector<Segment> test_ring_commit(uint64_t seed) {
   rec = commit_weights(seg, seg.op_done(op) + 10, random_weights(seed + 21));
   if (rec.first < 0) return unbuilt("no commit placement found");
   add_flip(seg, rec.window - 4, 14 * 8 + 1, 7, 3);
-  int before = static_cast<int>(seg.stim.flips.size()) - 1;
   op = seg.read(rec.pending_end_hi + 2, 0x0316, 2);
 
   rec = commit_weights(seg, seg.op_done(op) + 10, random_weights(seed + 22));
   if (rec.first < 0) return unbuilt("no commit placement found");
   add_flip(seg, rec.window - 2, 9 * 20 + 7, 1, 0);
-  int inside = static_cast<int>(seg.stim.flips.size()) - 1;
   op = seg.read(rec.pending_end_hi + 2, 0x0316, 2);
   seg.stim.crossings = seg.op_done(op) + 10;
+  return {seg};
+}
 
-  for (int choice = 0; choice < 4; choice++) {
-    seg.alternatives.push_back([=](Stimulus& stim) {
-      stim.flips[before].dropped = choice & 1;
-      stim.flips[inside].dropped = choice & 2;
-    });
+// Ring parity failures whose repairs are read from cycle 8 of the crossing
+// before the swap to cycle 4 of the swap's crossing. The repairs read after
+// the swap are still delivered into a slot of the old set.
+std::vector<Segment> test_ring_swap(uint64_t seed) {
+  Setup setup;
+  int at = 0;
+  Segment seg = traffic_setup(seed, setup, &at);
+
+  CommitRecord rec = commit_weights(seg, at, random_weights(seed + 25));
+  if (rec.first < 0) return unbuilt("no commit placement found");
+  for (int mac = 4; mac < 11; mac++) {
+    if (mac == 9) {
+      add_flip(seg, rec.window - 4, 14 * 4 + 6, 9, 2);
+    } else {
+      add_flip(seg, rec.window - 4, 14 * (mac + 2) + mac, mac, mac % 7);
+    }
   }
+  add_flip(seg, rec.window - 2, 9 * 21 + 3, 0, 5);
+  int op = seg.read(rec.pending_end_hi + 2, 0x0316, 2);  // counter 11
+
+  rec = commit_weights(seg, seg.op_done(op) + 10, random_weights(seed + 26));
+  if (rec.first < 0) return unbuilt("no commit placement found");
+  add_flip(seg, rec.window - 4, 14 * 4 + 6, 9, 2);
+  add_flip(seg, rec.window - 4, 14 * 13 + 2, 10, 6);
+  op = seg.read(rec.pending_end_hi + 2, 0x0316, 2);
+  seg.stim.crossings = seg.op_done(op) + 10;
   return {seg};
 }
 
@@ -813,6 +817,10 @@ static bool model_self_check() {
   return ok;
 }
 
+namespace sl {
+std::map<std::string, std::function<std::vector<Segment>(uint64_t)>> stress_tests();
+}
+
 int main(int argc, char** argv) {
   std::map<std::string, TestFn> tests = {
       {"smoke", test_smoke},
@@ -830,11 +838,13 @@ int main(int argc, char** argv) {
       {"uc4", test_uc4},
       {"uc4_full", test_uc4_full},
       {"ring_commit", test_ring_commit},
+      {"ring_swap", test_ring_swap},
       {"sram_scrub", test_sram_scrub},
       {"commit_sram", test_commit_sram},
       {"load_fail", test_load_fail},
       {"reset_commit", test_reset_commit},
   };
+  for (const auto& test : stress_tests()) tests.insert(test);
   if (argc < 2) {
     printf("usage: %s <test> [seed] [+verilator+...]\n", argv[0]);
     return 2;

@@ -2,11 +2,12 @@
 TOP_BUILD := $(BUILD)/top
 TOP_SEEDS ?= 1 2 3
 TOP_SEED ?= $(firstword $(TOP_SEEDS))
-TOP_SOURCES := $(abspath dv/top/sl_top_test.cpp dv/top/sl_harness.cpp dv/model/sl_model.cpp)
+TOP_SOURCES := $(abspath dv/top/sl_top_test.cpp dv/top/sl_stress_test.cpp dv/top/sl_harness.cpp dv/model/sl_model.cpp)
 TOP_CASES := $(sort $(notdir $(patsubst %/,%,$(dir $(wildcard dv/tests/cases/*/network.txt)))))
 # Longest first, so that no long run starts at the end.
 TOP_TESTS ?= uc4_full uc1_l8_a3 uc1_l16 model_self fast_commands inputs lock_loss orbit_min orbit_3564 orbit_4081 \
-	reset_rst_n reset_link reset_counter uc4 ring_commit sram_scrub commit_sram load_fail reset_commit \
+	reset_rst_n reset_link reset_counter uc4 ring_commit ring_swap sram_scrub commit_sram load_fail reset_commit \
+	stress_commit stress_links stress_fcmd stress_regs \
 	$(addprefix case:,$(TOP_CASES))
 # model_self draws nothing, so it runs on the first seed only.
 TOP_RUNS := $(foreach t,$(TOP_TESTS),$(if $(filter model_self,$(t)),$(t)@$(TOP_SEED),$(addprefix $(t)@,$(TOP_SEEDS))))
@@ -22,7 +23,7 @@ VL_TOP_LDFLAGS := -O2 -flto=4 -fipa-cp-clone
 
 top-build:
 	@mkdir -p $(TOP_BUILD)/cases
-	$(VERILATOR) $(VL_TOP_FLAGS) -f rtl/sl.f $(TOP_SIM_F) --top-module sl_top \
+	$(VERILATOR) $(VL_TOP_FLAGS) -f rtl/sl.f $(TOP_SIM_F) dv/formal/sl_commit_sva_fv.sv --top-module sl_top \
 		-CFLAGS "$(VL_TOP_CFLAGS) -I$(abspath dv/model) -I$(abspath dv/top)" -LDFLAGS "$(VL_TOP_LDFLAGS)" \
 		$(TOP_SOURCES) -Mdir $(TOP_BUILD)/obj -o sl_top_test > $(TOP_BUILD)/build.log 2>&1 \
 		|| { tail -40 $(TOP_BUILD)/build.log; exit 1; }

@@ -320,6 +320,21 @@ module sl_commit_seq
     pulse_q.cfg_switch |-> commit_q.slot == SlotReload && commit_q.loaded);
   a_one_error :
   assert property (@(posedge clk_i) disable iff (rst_ni != 3'b111) !(&pulse_q.err));
+
+  // Armed wait
+  logic [BxW:0] armed_crossings_q;
+
+  always_ff @(posedge clk_i) begin
+    if (rst_ni != 3'b111 || commit_q.state != CommitArmed) begin
+      armed_crossings_q <= '0;
+    end else if (boundary_i) begin
+      armed_crossings_q <= armed_crossings_q + 1'b1;
+    end
+  end
+
+  a_armed_wait :
+  assert property (@(posedge clk_i) disable iff (rst_ni != 3'b111)
+    armed_crossings_q <= {1'b0, tcfg_q.orbit_len});
 `endif
 
 endmodule

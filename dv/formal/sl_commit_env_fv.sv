@@ -1,0 +1,218 @@
+// Commit sequencer with the real timebase and weight store, shared by the commit proofs.
+module sl_commit_env_fv
+  import sl_pkg::*;
+#(
+    parameter int unsigned GROUPS = SL_CFG.wgroups
+) (
+    input  logic                    clk_i,
+    input  logic                    rst_ni,
+    input  logic                    bx_marker_i,
+    input  sl_cmd_e                 cmd_i,
+    input  logic                    commit_req_i,
+    input  sl_tcfg_t                tcfg_shadow_i,
+    input  sl_repair_t              repair_i,
+    output logic       [CycleW-1:0] cyc_o,
+    output logic                    run_o,
+    output logic                    boundary_o,
+    output logic       [   BxW-1:0] bx_o,
+    output logic       [   BxW-1:0] bx_next_o,
+    output logic                    orbit_error_o,
+    output sl_tcfg_t                tcfg_o,
+    output sl_slot_e                slot_o,         // voted
+    output logic                    cfg_switch_o,   // voted
+    output sl_commit_e              commit_o,
+    output logic                    pending_o,      // voted
+    output logic                    active_bank_o,  // voted
+    output logic                    init_done_o,    // voted
+    output logic                    bus_valid_o,    // voted
+    output logic       [GroupW-1:0] bus_group_o,    // voted
+    output logic                    bus_bank_o      // bank of the word on the bus
+);
+
+  localparam sl_cfg_t Cfg = '{
+      num_links: SL_CFG.num_links,
+      chan_per_link: SL_CFG.chan_per_link,
+      num_out_links: SL_CFG.num_out_links,
+      slot_cycles: SL_CFG.slot_cycles,
+      seq_w: SL_CFG.seq_w,
+      bx_w: SL_CFG.bx_w,
+      orbit_w: SL_CFG.orbit_w,
+      hist_depth: SL_CFG.hist_depth,
+      stamp_w: SL_CFG.stamp_w,
+      num_tiles: SL_CFG.num_tiles,
+      num_filters: SL_CFG.num_filters,
+      num_latent: SL_CFG.num_latent,
+      num_lanes: SL_CFG.num_lanes,
+      ring_depth: SL_CFG.ring_depth,
+      conv_cycles: SL_CFG.conv_cycles,
+      dense_width: SL_CFG.dense_width,
+      lanes_per_word: SL_CFG.lanes_per_word,
+      wgroups: GROUPS,
+      bank_words: GROUPS * SL_CFG.ring_depth,
+      sram_words: SL_CFG.sram_words,
+      reload_window: SL_CFG.reload_window,
+      min_orbit: SL_CFG.min_orbit,
+      pipe_depth: SL_CFG.pipe_depth,
+      warmup: SL_CFG.warmup
+  };
+  localparam int unsigned BankAw = SramAw - 1;
+  localparam logic [GroupW-1:0] LastGroup = GroupW'(GROUPS - 1);
+  localparam logic [CycleW-1:0] CycFirst = '0;
+  localparam logic [CycleW-1:0] CycWrite = 4'd8;
+  localparam logic [2:0] SwitchStart = 3'd5;
+  localparam logic [2:0] SwitchWritten = 3'd1;
+
+  function automatic logic majority(input logic [2:0] copies);
+    return (copies[0] & copies[1]) | (copies[1] & copies[2]) | (copies[0] & copies[2]);
+  endfunction
+
+  sl_tick_t [2:0] tick;
+  sl_slot_e [2:0] slot;
+  logic [2:0] cfg_switch;
+  logic [2:0] pending;
+  logic [2:0] pointuse_done;
+  sl_store_cmd_t store_cmd;
+  sl_store_sts_t store_sts;
+  sl_wbus_t wbus;
+  sl_wrsp_t wrsp;
+  sl_evt_t evt_store;
+
+  // TIMEBASE
+  /* verilator lint_off PINCONNECTEMPTY */
+  sl_slot_count #(
+      .CFG(Cfg)
+  ) u_count (
+      .clk_i        (clk_i),
+      .rst_ni       ({3{rst_ni}}),
+      .bx_marker_i  (bx_marker_i),
+      .cmd_i        (cmd_i),
+      .orbit_len_i  (tcfg_o.orbit_len),
+      .align_i      (tcfg_o.align),
+      .tick_o       (tick),
+      .cyc_o        (cyc_o),
+      .run_o        (run_o),
+      .seq_o        (),
+      .bx_o         (bx_o),
+      .orbit_o      (),
+      .boundary_o   (boundary_o),
+      .bx_next_o    (bx_next_o),
+      .orbit_error_o(orbit_error_o),
+      .hist_we_o    (),
+      .xrec_o       (),
+      .age_o        (),
+      .wr_seq_o     (),
+      .sync_hist_o  (),
+      .link_reset_o (),
+      .out_warm_o   (),
+      .phase_error_o(),
+      .mismatch_o   ()
+  );
+
+  // COMMIT SEQUENCER
+  sl_commit_seq #(
+      .CFG(Cfg)
+  ) u_commit (
+      .clk_i          (clk_i),
+      .rst_ni         ({3{rst_ni}}),
+      .commit_req_i   ({3{commit_req_i}}),
+      .store_sts_i    (store_sts),
+      .pointuse_done_i(pointuse_done),
+      .tcfg_shadow_i  (tcfg_shadow_i),
+      .cyc_i          (cyc_o),
+      .boundary_i     (boundary_o),
+      .bx_next_i      (bx_next_o),
+      .orbit_error_i  (orbit_error_o),
+      .tcfg_o         (),
+      .tcfg_voted_o   (tcfg_o),
+      .slot_o         (slot),
+      .cfg_switch_o   (cfg_switch),
+      .store_cmd_o    (store_cmd),
+      .commit_o       (commit_o),
+      .pending_o      (pending),
+      .commit_err_o   (),
+      .loaded_o       (),
+      .set_id_o       (),
+      .mismatch_o     ()
+  );
+
+  // WEIGHT STORE
+  // The weight window stays idle, because a window access is served only
+  // while the loader is idle and below it in priority.
+  sl_weight_store #(
+      .CFG(Cfg)
+  ) u_store (
+      .clk_i      (clk_i),
+      .rst_ni     ({3{rst_ni}}),
+      .rst_vote_ni(rst_ni),
+      .tick_i     (tick),
+      .repair_i   (repair_i),
+      .store_cmd_i(store_cmd),
+      .wreq_i     ('0),
+      .wbus_o     (wbus),
+      .store_sts_o(store_sts),
+      .wrsp_o     (wrsp),
+      .evt_o      (evt_store)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // POINT OF USE
+  // The frame builder's counter: loaded by the switch pulse, counted down in
+  // cycle 0 and pulsed in cycle 8 once the frame read in x_0 is written.
+  logic [2:0] switch_q;
+  logic pointuse_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      switch_q   <= '0;
+      pointuse_q <= 1'b0;
+    end else begin
+      if (cfg_switch_o) begin
+        switch_q <= SwitchStart;
+      end else if (run_o && cyc_o == CycFirst && switch_q != '0) begin
+        switch_q <= switch_q - 1'b1;
+      end
+      pointuse_q <= run_o && cyc_o == CycWrite && switch_q == SwitchWritten;
+    end
+  end
+
+  assign pointuse_done = {3{pointuse_q}};
+
+  // VOTED VIEWS
+  assign slot_o = (slot[0] == slot[1]) ? slot[0] : slot[2];
+  assign cfg_switch_o = majority(cfg_switch);
+  assign pending_o = majority(pending);
+  assign active_bank_o = majority(store_sts.active_bank);
+  assign init_done_o = majority(store_sts.init_done);
+  assign bus_valid_o = majority(wbus.valid);
+  assign bus_group_o = (wbus.group[0] == wbus.group[1]) ? wbus.group[0] : wbus.group[2];
+
+  // BANK OF THE BUS WORD
+  // Taken from the SRAM address in the port register. The word reaches the
+  // bus two cycles later, through the data stage and the bus register.
+  logic read_bank_q;
+
+  always_ff @(posedge clk_i) begin
+    read_bank_q <= u_store.port_q.addr[BankAw];
+    bus_bank_o  <= read_bank_q;
+  end
+
+  // ENVIRONMENT
+  // The register file validates a commit and refuses shadow writes while one
+  // is pending, and the MAC array names only existing groups.
+`ifdef FORMAL
+  sl_tcfg_t shadow_q;
+  logic started = 1'b0;
+
+  always_ff @(posedge clk_i) begin
+    started  <= 1'b1;
+    shadow_q <= tcfg_shadow_i;
+    assume (tcfg_shadow_i.latency >= LatencyW'(8) && tcfg_shadow_i.latency <= LatencyW'(16));
+    assume (tcfg_shadow_i.align >= AlignW'(1));
+    assume (LatencyW'(tcfg_shadow_i.align) + LatencyW'(5) <= tcfg_shadow_i.latency);
+    assume (tcfg_shadow_i.orbit_len >= BxW'(SL_CFG.min_orbit));
+    if (started && pending_o) assume (tcfg_shadow_i == shadow_q);
+    if (repair_i.valid) assume (repair_i.group <= LastGroup);
+  end
+`endif
+
+endmodule
