@@ -145,7 +145,8 @@ Second review
      - The reset synchronizers are kept as separate modules in synthesis,
        so every copy has its own reset net and cannot be merged. ``make
        synth`` counts the copies left in the netlist (2,969 flops in each of
-       the three). Upsets have not been injected into the netlist.
+       the three), and ``gl-upset`` flips 300 copy flops of the netlist with
+       every frame intact.
      - ``make synth``
    * - DR-19
      - One flipped bit in the SYNC word drops a lane for two orbits.
@@ -255,3 +256,35 @@ These cases were found in the design itself, by tests and by reasoning.
      - The strobe register is triplicated and voted at the port.
      - ``formal`` (strobe proof with one copy flipped in any cycle),
        ``unit-prim``, ``unit-frame`` (one copy flipped each way)
+   * - DR-30
+     - When the reset synchronizers released one cycle apart, the timing
+       unit counted one register mismatch on counter 0. Its slot-phase
+       counter runs before the first slot, so the early copy had already
+       moved on when the late one left reset.
+     - minor, because no frame is affected
+     - Timing mismatches are counted from the second cycle after two copies
+       are out of reset. The two-bit release mask that gates them is
+       triplicated, so a pulse on one synchronizer does not clear it.
+     - ``unit-timing`` (commit requests and ``bx_marker`` in the cycles of
+       staggered releases, no count expected)
+   * - DR-31
+     - The arming chain that gates slow-control mismatches had its first
+       flop on synchronizer 0 and the others on synchronizers 1 and 2. A
+       pulse on synchronizer 0 cleared the chain, and a slow-control upset
+       two or three cycles later went uncounted.
+     - minor, because no frame is affected
+     - The chain is replaced by the same triplicated release mask as in the
+       timing unit.
+     - ``unit-slow`` (synchronizer 0 pulsed, then one counter copy flipped
+       zero to five cycles later)
+   * - DR-32
+     - The fault injection asserted ``rst_n`` only at power-up. A reset
+       while frames flow, at an arbitrary slot phase and with a
+       synchronizer upset around its release, was never shown to bring the
+       frames back.
+     - serious
+     - The interface specification states that such a reset acts as the
+       power-up reset. The restart stimulus of ``fi-reset`` asserts
+       ``rst_n`` in mid-run, sets the block up again, and flips every
+       synchronizer bit in every cycle around the release.
+     - ``fi-reset`` run by ``fi-ci``, ``reset_rst_n``

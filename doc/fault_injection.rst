@@ -112,6 +112,22 @@ orbits of loaded frames.
 - The other flips take a random bit and a random cycle in the rest of the
   span.
 
+The ``restart`` stimulus of the same share asserts ``rst_n`` while frames
+flow. It sets the block up as the idle stimulus does, lets frames flow for
+up to one more orbit and pulls ``rst_n`` low at a slot phase drawn from the
+seed, for 12 to 40 cycles. After the release the same set-up runs again
+with new weights. The reference model starts again from its reset state at
+the release, so the unflipped run shows that the frames after the
+re-initialization match the model and that the strobe watchdog stays
+quiet. The span opens 16 crossings before ``rst_n`` falls and ends two
+orbits after the first frame of the new set.
+
+- The first 528 flips take every synchronizer bit in every cycle of the
+  eight crossings that start four crossings before the first slot after
+  the release, as at power-up.
+- The other flips take a random bit and a random cycle in the rest of the
+  span, which includes the fall of ``rst_n``.
+
 The pass rules are the same as for the other stimuli. A synchronizer flip
 must not change ``out_strobe`` in any cycle or any frame, which rules out a
 lost, added or moved frame, and it may add counts on counters 0 to 6 only.
@@ -357,14 +373,29 @@ majority reset gave 46 misses in 1,000 flips, all of them in synchronizer
 ``sda_oe`` and 2 broke the counter rule, and 12 misses fell in the release
 window.
 
+The restart stimulus was run with ``make -o fi-build fi-reset FI_JOBS=2``,
+seed 1, on the RTL with the triplicated release masks in the timing unit
+and slow control. Seed 1 pulls ``rst_n`` low in cycle 2 of a crossing for
+at least 33 cycles. The unflipped run matched the model before and after
+the reset. Its 700 flips (528 in the mid-run release window, 172 in the
+rest of the span) gave no miss, no changed frame and no state left behind.
+A flip that moved the release of one synchronizer by a cycle added no
+count, and a flip that pulsed one synchronizer after the release added one
+or two counts on counters 0, 4 and 6. In ``make -o fi-build fi-ci
+FI_JOBS=2`` the same share added 19 s for the unflipped run and 35 s for
+the flips, on a machine busy with other jobs. The campaign binary was also
+run by hand on seeds 2 and 3, which pull ``rst_n`` low in cycles 3 and 7,
+with 700 flips each and no miss.
+
 Running
 -------
 
 ``make -f dv/fi/fi.mk fi-build`` builds the model and the flop list.
 The ``fi-ci`` target runs the first 2,000 flips of the idle and the commit
-stimulus, then the reset share (``fi-reset``, 1,000 flips). ``fi-full``
-runs 10,000 flips of the idle and the commit stimulus. ``FI_SEED``,
-``FI_JOBS``, ``FI_CI_FLIPS`` and ``FI_RESET_FLIPS`` can be set on the
-command line. ``FI_RESET_FLIPS`` must be at least 528. The logs (one per
+stimulus, then the reset share (``fi-reset``, 1,000 flips of the reset
+stimulus and 700 of the restart stimulus). ``fi-full`` runs 10,000 flips
+of the idle and the commit stimulus. ``FI_SEED``, ``FI_JOBS``,
+``FI_CI_FLIPS``, ``FI_RESET_FLIPS`` and ``FI_RESTART_FLIPS`` can be set on
+the command line, and the last two must be at least 528. The logs (one per
 stimulus) and the summary are in ``build/fi``, and the last line of the
 summary has the form ``fi: N passed, M failed``.

@@ -6,18 +6,23 @@ SHELL := /bin/bash
 FI_BUILD := $(BUILD)/fi
 FI_SEED ?= 1
 FI_JOBS ?= 4
+FI_BUILD_JOBS ?= 2
 FI_CI_FLIPS ?= 4000
 FI_FULL_FLIPS ?= 20000
 FI_RESET_FLIPS ?= 1000
+FI_RESTART_FLIPS ?= 700
 FI_ARGS ?=
 FI_SOURCES := $(abspath dv/fi/sl_fi.cpp dv/top/sl_harness.cpp dv/model/sl_model.cpp)
 FI_SIM_F := $(if $(shell grep -s macros/sim.f rtl/sl.f),,-f rtl/macros/sim.f)
 VL_FI_COMMON := --no-assert --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style
-VL_FI_FLAGS := --cc --exe --build -O2 -j 2 $(VL_FI_COMMON) --public-flat-rw --savable
+VL_FI_FLAGS := --cc --exe -O2 $(VL_FI_COMMON) --public-flat-rw --savable
 
 .PHONY: fi-build fi-ci fi-full fi-reset
 
 # The flop list comes from the elaborated tree, so it follows the RTL.
+# Verilator 5.052 makes the save and restore code of the stateless sl_types
+# class object store the context pointer, which that object does not have.
+# The sed removes those two lines, so the model builds with --savable.
 fi-build:
 	@mkdir -p $(FI_BUILD)
 	$(VERILATOR) --json-only $(VL_FI_COMMON) -f rtl/sl.f $(FI_SIM_F) --top-module sl_top \
@@ -29,6 +34,9 @@ fi-build:
 	$(VERILATOR) $(VL_FI_FLAGS) -f rtl/sl.f $(FI_SIM_F) --top-module sl_top \
 		-CFLAGS "-std=c++17 -O2 -I$(abspath dv/model) -I$(abspath dv/top)" \
 		$(FI_SOURCES) -Mdir $(FI_BUILD)/obj -o sl_fi > $(FI_BUILD)/build.log 2>&1 \
+		|| { tail -40 $(FI_BUILD)/build.log; exit 1; }
+	sed -i '/__Cz[0-9]*::__V\(de\)\?serialize/,/^}/{/vlSymsp->_vm_contextp__/d}' $(FI_BUILD)/obj/*__Slow.cpp
+	$(MAKE) -C $(FI_BUILD)/obj -f Vsl_top.mk -j $(FI_BUILD_JOBS) sl_fi >> $(FI_BUILD)/build.log 2>&1 \
 		|| { tail -40 $(FI_BUILD)/build.log; exit 1; }
 
 # One process per stimulus makes the unflipped run and forks FI_JOBS workers
@@ -52,10 +60,14 @@ endef
 
 # Flips aimed at the six reset-synchronizer flops, from four crossings
 # before the first slot (rst_n still low) to the end of the setup. The first
-# 528 flips cover every bit in every cycle of the first eight crossings.
+# 528 flips cover every bit in every cycle of the first eight crossings. The
+# restart stimulus does the same around a release in mid-run, after rst_n has
+# fallen at a drawn slot phase while frames flow.
 define fi_reset_run
 	$(call fi_stimulus,reset,reset,$(FI_RESET_FLIPS),600)
+	$(call fi_stimulus,reset,restart,$(FI_RESTART_FLIPS),600)
 	@python3 dv/fi/summary.py $(FI_JOBS) reset:$(FI_RESET_FLIPS):$(FI_BUILD)/reset_reset.log \
+		restart:$(FI_RESTART_FLIPS):$(FI_BUILD)/reset_restart.log \
 		> $(FI_BUILD)/reset.txt; status=$$?; cat $(FI_BUILD)/reset.txt; exit $$status
 endef
 

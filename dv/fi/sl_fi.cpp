@@ -2,6 +2,7 @@
 #include <array>
 #include <chrono>
 #include <cinttypes>
+#include <climits>
 #include <cstdio>
 #include <cstdlib>
 #include <cstring>
@@ -41,7 +42,7 @@ struct Options {
   int extend = 128;      // further crossings allowed for the state to recover
   int jobs = 1;
   bool list = false;
-  std::string stimulus = "idle";  // or "commit" or "reset"
+  std::string stimulus = "idle";  // or "commit", "reset" or "restart"
 };
 
 // The reset stimulus opens its span this many crossings before the first
@@ -49,6 +50,10 @@ struct Options {
 // cycle of its first kReleaseCrossings crossings.
 constexpr int kResetLead = 4;
 constexpr int kReleaseCrossings = 8;
+
+// The restart stimulus opens its span this many crossings before rst_n falls
+// in mid-run.
+constexpr int kRestartLead = 16;
 
 // STIMULUS
 struct Plan {
@@ -58,6 +63,8 @@ struct Plan {
   CommitRecord commit;  // the commit inside the span
   int copy_bank = -1;   // bank rewritten by the copy after the switch
   std::vector<std::pair<int64_t, int64_t>> transfers;  // I2C ops in the span, start to landing, in cycles
+  std::vector<Segment> after;  // segments after a reset in mid-run
+  int span_end = -1;           // crossing of the last segment that ends the span, when there is one
 };
 
 int tail_crossings(const Options& options) {
@@ -142,6 +149,42 @@ bool build_plan(const Options& options, Plan* plan) {
   return true;
 }
 
+// Traffic with a loaded set, then rst_n asserted at a drawn slot phase and
+// the whole set-up again after the release. The release must bring back
+// frames that match the model, and the synchronizer flips go around it.
+bool build_restart_plan(const Options& options, Plan* plan) {
+  Segment& seg = plan->segment;
+  const uint64_t seed = options.seed;
+  Random random(seed * 7 + 9);
+  Setup setup;
+  setup.latency = 12;
+  setup.align = 5;
+  setup.orbit_len = 64;
+  setup.weights = random_weights(seed * 7 + 10);
+  setup.config.norm_scale = 7;
+  setup.config.conv_shift = 5;
+  setup.config.dense_shift = 7;
+  seg.stim.links = mixed_links(seed * 7 + 11, setup.align - 1);
+  seg.stim.data = showers(seed * 7 + 12, 5, 20);
+  int steady = standard_setup(seg, setup);
+  if (steady < 0) return false;
+  seg.stim.crossings = steady + random.range(0, setup.orbit_len - 1);
+  seg.end_cycle = random.range(0, kSlotCycles - 1);
+  plan->start = seg.stim.crossings - kRestartLead;
+
+  Segment again;
+  again.reset_low = random.range(12, 40);
+  again.stim.links = seg.stim.links;
+  again.stim.data = seg.stim.data;
+  setup.weights = random_weights(seed * 7 + 13);
+  int steady_again = standard_setup(again, setup);
+  if (steady_again < 0) return false;
+  again.stim.crossings = steady_again + tail_crossings(options);
+  plan->span_end = steady_again;
+  plan->after.push_back(again);
+  return true;
+}
+
 // A second set is committed inside the span. The shadow registers and the
 // shadow bank are loaded before it, and the COMMIT write opens the span.
 // A read of a shadow register runs through the reload window, and a
@@ -180,21 +223,17 @@ bool build_commit_plan(const Options& options, Plan* plan) {
 
   // Span: commit, read through the window, shadow write. The commit is
   // moved until the model knows which window it takes.
-  const int base = crossing_of(seg.i2c.free_at()) + 1;
-  Segment trial;
+  CommitSearch search;
+  search.span = setup.orbit_len;
+  search.step = 3;
+  search.commits = 2;
+  search.follow = [](Segment& trial) { trial.read(0, 0x0010, 1); };
   int commit = -1;
-  for (int delay = 0; delay < setup.orbit_len && commit < 0; delay += 3) {
-    trial = seg;
-    commit = trial.write(base + delay, 0x0002, {0x01});
-    trial.read(0, 0x0010, 1);
-    preview = trial.preview();
-    if (!preview.problems().empty() || preview.commits().size() != 2) commit = -1;
-  }
+  CommitRecord placed = place_commit(seg, crossing_of(seg.i2c.free_at()) + 1, search, &commit);
   if (commit < 0) return false;
-  seg = trial;
   int read = commit + 1;
   plan->start = crossing_of(seg.i2c.ops()[commit].start);
-  int write = seg.write(std::max(0, preview.commits()[1].pending_end_hi + 2), 0x0018, {0x55});
+  int write = seg.write(std::max(0, placed.pending_end_hi + 2), 0x0018, {0x55});
   plan->span = seg.op_done(write) + 2 - plan->start;
   seg.stim.crossings = plan->start + plan->span + tail_crossings(options);
   orbit_starts(seg, std::max(steady, landed + 41), setup.orbit_len);
@@ -524,6 +563,8 @@ struct Golden {
   std::vector<Inputs> inputs;
   std::vector<uint8_t> outputs;  // out_strobe, sda_oe
   std::vector<FrameWords> frames;  // out_data in cycle 0, per crossing
+  std::vector<int> frame_at;       // per cycle, the frame taken in it or -1
+  std::vector<int64_t> segment_c0;  // cycle 0 of crossing 0 of every segment after the first
   std::vector<std::vector<uint8_t>> states;
   std::vector<std::vector<uint8_t>> snaps;
 };
@@ -712,6 +753,7 @@ struct Campaign {
   int64_t load_end = -1;
   int copy_bank = -1;
   std::vector<std::pair<size_t, int64_t>> sync_bits;  // reset stimulus: flop and bit of every synchronizer bit
+  int64_t window_from = 0;  // first cycle of the release window
 
   // Backdoor weight loads inside the replayed cycles, by campaign cycle
   std::map<int64_t, std::vector<const BackdoorWrite*>> backdoor;
@@ -765,8 +807,9 @@ struct Campaign {
       const int64_t pick = index < bits * window ? index % bits : int64_t(random.next() % uint64_t(bits));
       injection.flop = sync_bits[size_t(pick)].first;
       injection.bit = sync_bits[size_t(pick)].second;
-      injection.cycle = index < bits * window ? index / bits
-                                              : window + int64_t(random.next() % uint64_t(span_cycles - window));
+      int64_t cycle = int64_t(random.next() % uint64_t(span_cycles - window));
+      if (cycle >= window_from) cycle += window;
+      injection.cycle = index < bits * window ? window_from + index / bits : cycle;
       return injection;
     }
     if (!areas.empty() && random.next() % 2) {
@@ -870,8 +913,7 @@ struct Campaign {
         }
       }
       if (cycle > injection.cycle && cycle <= checkpoint_cycle(end)) lone_copies(triplets, &outcome.lone);
-      const int x = static_cast<int>(cycle / kSlotCycles);
-      const int c = static_cast<int>(cycle % kSlotCycles);
+      const int x = golden.frame_at[cycle];
       const uint8_t expected_out = golden.outputs[cycle];
       apply_inputs(*top, golden.inputs[cycle], expected_out & 2);
       replay_backdoor(cycle);
@@ -880,7 +922,7 @@ struct Campaign {
       bool strobe = top->out_strobe;
       if (strobe != (expected_out & 1)) outcome.strobe_slip = true;
       if (bool(top->sda_oe) != bool(expected_out & 2)) outcome.sda_disturbed = true;
-      if (c == 0) {
+      if (x >= 0) {
         FrameWords words;
         for (int j = 0; j < 6; j++) words[j] = top->out_data[j];
         if (words != golden.frames[x]) outcome.spoiled.push_back({x, words});
@@ -920,12 +962,15 @@ int main(int argc, char** argv) {
     }
   }
 
-  if (options.stimulus != "idle" && options.stimulus != "commit" && options.stimulus != "reset") {
+  if (options.stimulus != "idle" && options.stimulus != "commit" && options.stimulus != "reset" &&
+      options.stimulus != "restart") {
     std::printf("unknown stimulus %s\n", options.stimulus.c_str());
     return 2;
   }
   Plan plan;
-  bool planned = options.stimulus == "commit" ? build_commit_plan(options, &plan) : build_plan(options, &plan);
+  bool planned = options.stimulus == "commit"    ? build_commit_plan(options, &plan)
+                 : options.stimulus == "restart" ? build_restart_plan(options, &plan)
+                                                 : build_plan(options, &plan);
   if (!planned) {
     std::printf("FAIL the %s stimulus plan could not be built\n", options.stimulus.c_str());
     return 1;
@@ -949,10 +994,15 @@ int main(int argc, char** argv) {
   }
   campaign.copy_bank = plan.copy_bank;
   const int first = plan.start;
-  const int last = plan.segment.stim.crossings - 1;
+  const int last_segment = static_cast<int>(plan.after.size());
+  const int last = (plan.after.empty() ? plan.segment : plan.after.back()).stim.crossings - 1;
   std::string error;
   bool enumerated = false;
-  Harness harness({plan.segment}, "fi_golden", options.seed, argc, argv);
+  std::vector<Segment> segments{plan.segment};
+  segments.insert(segments.end(), plan.after.begin(), plan.after.end());
+  Harness harness(segments, "fi_golden", options.seed, argc, argv);
+  int segment = 0;
+  int previous_x = INT_MIN;
   harness.cycle_hook = [&](Vsl_top& top, VerilatedContext& context, int x, int c) {
     if (!enumerated) {
       enumerated = true;
@@ -968,22 +1018,28 @@ int main(int argc, char** argv) {
       if (!campaign.counters.ok()) error = "upset counter copies not found";
       if (error.empty()) find_triplets(campaign.table, &campaign.triplets, &error);
     }
-    if (x < first || x >= last || !error.empty()) return;
+    // Crossings restart from a negative number in every segment
+    if (x < previous_x) segment++;
+    previous_x = x;
+    if ((segment == 0 && x < first) || (segment == last_segment && x >= last) || !error.empty()) return;
     Golden& g = campaign.golden;
+    const int64_t cycle = static_cast<int64_t>(g.inputs.size());
+    if (segment > 0 && x == 0 && c == 0) g.segment_c0.push_back(cycle);
     g.inputs.push_back(capture_inputs(top));
     g.outputs.push_back(static_cast<uint8_t>((top.out_strobe & 1) | (top.sda_oe & 1) << 1));
+    g.frame_at.push_back(c == 0 ? static_cast<int>(g.frames.size()) : -1);
     if (c == 0) {
       FrameWords words;
       for (int j = 0; j < 6; j++) words[j] = top.out_data[j];
       g.frames.push_back(words);
-      if ((x - first) % options.interval == 0) {
-        g.states.emplace_back();
-        MemorySave save(&g.states.back());
-        save << top;
-        save.finish();
-        g.snaps.emplace_back();
-        snapshot(campaign.table, &g.snaps.back());
-      }
+    }
+    if (cycle % campaign.checkpoint_cycle(1) == 0) {
+      g.states.emplace_back();
+      MemorySave save(&g.states.back());
+      save << top;
+      save.finish();
+      g.snaps.emplace_back();
+      snapshot(campaign.table, &g.snaps.back());
     }
   };
   auto started = std::chrono::steady_clock::now();
@@ -996,6 +1052,15 @@ int main(int argc, char** argv) {
   if (!golden_ok) {
     std::printf("FAIL the unflipped run does not match the reference model\n");
     return 1;
+  }
+  if (campaign.golden.segment_c0.size() != plan.after.size()) {
+    std::printf("FAIL %zu of %zu segments after a reset were recorded\n", campaign.golden.segment_c0.size(),
+                plan.after.size());
+    return 1;
+  }
+  if (plan.span_end >= 0) {
+    campaign.span_cycles = campaign.golden.segment_c0.back() + int64_t(plan.span_end) * kSlotCycles;
+    plan.span = static_cast<int>(campaign.span_cycles / kSlotCycles);
   }
   std::printf("golden run: %s stimulus, %d crossings in %.1f s, span crossings %d to %d, %zu checkpoints\n",
               options.stimulus.c_str(), last, golden_seconds, first, first + plan.span - 1,
@@ -1018,6 +1083,12 @@ int main(int argc, char** argv) {
     int64_t cycle = int64_t(write.crossing) * kSlotCycles + 3 - origin;
     if (cycle >= 0) campaign.backdoor[cycle].push_back(&write);
   }
+  for (size_t s = 0; s < plan.after.size(); s++) {
+    for (const BackdoorWrite& write : plan.after[s].stim.backdoor) {
+      int64_t cycle = campaign.golden.segment_c0[s] + int64_t(write.crossing) * kSlotCycles + 3;
+      campaign.backdoor[cycle].push_back(&write);
+    }
+  }
   for (const Flop& flop : table.flops) {
     for (int b = 0; b < 2; b++) {
       if (flop.name == "sl_top.u_store.u_sram.g_bank[" + std::to_string(b) + "].u_data.mem")
@@ -1029,14 +1100,19 @@ int main(int argc, char** argv) {
     std::printf("FAIL the SRAM arrays for the backdoor loads are not in the flop list\n");
     return 1;
   }
-  if (options.stimulus == "reset") {
+  if (options.stimulus == "reset" || options.stimulus == "restart") {
+    // The mid-run release window opens as many crossings before the first
+    // slot as the power-up one.
+    if (options.stimulus == "restart")
+      campaign.window_from = campaign.golden.segment_c0[0] - int64_t(kResetLead) * kSlotCycles;
     for (size_t f : table.injectable) {
       const Flop& flop = table.flops[f];
       if (flop.group != "reset synchronizers") continue;
       for (int64_t bit = 0; bit < int64_t(flop.bits) * flop.elements; bit++) campaign.sync_bits.push_back({f, bit});
     }
     const int64_t window = campaign.release_cycles();
-    if (campaign.sync_bits.size() != 6 || window >= campaign.span_cycles) {
+    if (campaign.sync_bits.size() != 6 || campaign.window_from < 0 ||
+        campaign.window_from + window >= campaign.span_cycles) {
       std::printf("FAIL the reset stimulus needs 6 synchronizer bits and a release window inside the span (%zu bits)\n",
                   campaign.sync_bits.size());
       return 1;
@@ -1046,10 +1122,14 @@ int main(int argc, char** argv) {
                   options.flips, int64_t(campaign.sync_bits.size()) * window);
       return 1;
     }
-    campaign.areas.push_back({"reset synchronizers, release", {"sl_top.u_rst_gen."}, {{origin, origin + window}}});
-    campaign.areas.push_back({"reset synchronizers, running",
+    const int64_t from = origin + campaign.window_from;
+    const bool restart = options.stimulus == "restart";
+    campaign.areas.push_back(
+        {restart ? "reset synchronizers, mid-run release" : "reset synchronizers, release", {"sl_top.u_rst_gen."},
+         {{from, from + window}}});
+    campaign.areas.push_back({restart ? "reset synchronizers, around the mid-run reset" : "reset synchronizers, running",
                               {"sl_top.u_rst_gen."},
-                              {{origin + window, origin + campaign.span_cycles}}});
+                              {{origin, from}, {from + window, origin + campaign.span_cycles}}});
   }
   for (Area& area : campaign.areas) {
     for (size_t f : table.injectable) {
