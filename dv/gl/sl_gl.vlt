@@ -1,2 +1,4 @@
 `verilator_config
-public_flat_rw -module "DFF*_ASAP7_75t_R" -var "int_fwire_IQN"
+
+// Copy flops of the triplicated registers only
+public_flat_rw -module "DFF*_ASAP7_75t_R_copy" -var "IQN"

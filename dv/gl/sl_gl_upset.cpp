@@ -1,11 +1,14 @@
 #include <algorithm>
+#include <array>
 #include <chrono>
 #include <cinttypes>
 #include <cstdio>
 #include <cstdlib>
 #include <cstring>
 #include <map>
+#include <set>
 #include <string>
+#include <tuple>
 #include <vector>
 
 #include "Vsl_top.h"
@@ -57,18 +60,13 @@ bool build_plan(const Options& options, Plan* plan) {
   Model preview = seg.preview();
   int shadow = preview.timebase(at).active_bank ? 0 : 1;
   backdoor_weights(seg, at, shadow, random_weights(seed * 7 + 8, 20, 25));
-  Segment trial;
+  CommitSearch search;
+  search.span = setup.orbit_len;
+  search.step = 3;
+  search.commits = 2;
   int commit = -1;
-  for (int delay = 2; delay < 2 + setup.orbit_len && commit < 0; delay += 3) {
-    trial = seg;
-    commit = trial.write(at + delay, 0x0002, {0x01});
-    preview = trial.preview();
-    if (!preview.problems().empty() || preview.commits().size() != 2) commit = -1;
-  }
-  if (commit < 0) return false;
-  seg = trial;
-  const CommitRecord& rec = preview.commits()[1];
-  if (rec.first < 0) return false;
+  CommitRecord rec = place_commit(seg, at + 2, search, &commit);
+  if (commit < 0 || rec.first < 0) return false;
   int read = seg.read(std::max(seg.op_done(commit), rec.pending_end_hi + 2), 0x0010, 3);
 
   plan->start = crossing_of(seg.i2c.ops()[commit].start);
@@ -84,11 +82,11 @@ bool build_plan(const Options& options, Plan* plan) {
 }
 
 // TRIPLICATED FLOPS
-// Each copy flop is a cell instance named <register>.g_copy[k].copy_q<bit>,
-// and its state is the public output of the cell's flop primitive.
+// A copy flop is the cell <register>.g_copy[k].copy_q[<bit>]$<type>, and the
+// build gives it a cell variant whose state IQN is public.
 struct Register {
   std::string name;
-  std::vector<std::string> bits;             // cell name suffix after copy_q
+  std::vector<std::string> bits;               // bit index as written in the cell name
   std::vector<std::array<uint8_t*, 3>> state;  // per bit, per copy
 };
 
@@ -98,41 +96,46 @@ bool find_registers(VerilatedContext& context, std::vector<Register>* registers,
     *error = "no public scopes";
     return false;
   }
-  const std::string top = "TOP.sl_top.";
+  const std::string top = "sl_top.";
+  const std::string copy = ".g_copy[";
+  const std::string field = "].copy_q";
   std::map<std::string, std::map<std::string, std::array<uint8_t*, 3>>> found;
   for (const auto& entry : *scopes) {
-    std::string scope = entry.first;
-    if (scope.compare(0, top.size(), top) != 0) continue;
-    std::string name = scope.substr(top.size());
-    size_t at = name.find(".g_copy[");
-    if (at == std::string::npos || name.compare(at + 9, 8, "].copy_q") != 0) continue;
-    int copy = name[at + 8] - '0';
-    if (copy < 0 || copy > 2) {
-      *error = "unexpected copy index in " + name;
+    const std::string& scope = entry.first;
+    size_t begin = scope.find(top);
+    size_t at = scope.find(copy);
+    if (begin == std::string::npos || at == std::string::npos || scope.compare(at + 9, field.size(), field) != 0)
+      continue;
+    begin += top.size();
+    int index = scope[at + 8] - '0';
+    if (index < 0 || index > 2) {
+      *error = "unexpected copy index in " + scope;
       return false;
     }
+    std::string bit = scope.substr(at + 9 + field.size());
+    bit = bit.substr(0, bit.find('$'));
     const VerilatedVarNameMap* vars = entry.second->varsp();
-    auto var = vars ? vars->find("int_fwire_IQN") : VerilatedVarNameMap::const_iterator();
+    auto var = vars ? vars->find("IQN") : VerilatedVarNameMap::const_iterator();
     if (!vars || var == vars->end()) {
-      *error = "no public flop state in " + name;
+      *error = "no public flop state in " + scope;
       return false;
     }
-    auto& bit = found[name.substr(0, at)][name.substr(at + 17)];
-    if (bit[copy]) {
-      *error = "two cells for " + name;
+    auto& copies = found[scope.substr(begin, at - begin)][bit];
+    if (copies[index]) {
+      *error = "two cells for " + scope;
       return false;
     }
-    bit[copy] = static_cast<uint8_t*>(var->second.datap());
+    copies[index] = static_cast<uint8_t*>(var->second.datap());
   }
   for (const auto& [name, bits] : found) {
     Register reg;
     reg.name = name;
-    for (const auto& [suffix, copies] : bits) {
+    for (const auto& [bit, copies] : bits) {
       if (!copies[0] || !copies[1] || !copies[2]) {
-        *error = "register " + name + " lacks a copy of bit " + suffix;
+        *error = "register " + name + " lacks a copy of bit " + bit;
         return false;
       }
-      reg.bits.push_back(suffix);
+      reg.bits.push_back(bit);
       reg.state.push_back(copies);
     }
     registers->push_back(reg);
@@ -304,9 +307,16 @@ int main(int argc, char** argv) {
   for (const auto& [unit, count] : units)
     std::printf("UNIT %-8s %3d registers %4d flips\n", unit.c_str(), count.first, count.second);
   int applied = static_cast<int>(next);
-  std::printf("RESULT flips %d of %d, deferred cycles %d, latent %d, slowest recovery %" PRId64
-              " cycles, harness %s, %.0f s\n",
-              applied, options.flips, deferred, latent, settle_max, pass ? "PASS" : "FAIL", seconds);
+  std::set<int> registers_hit;
+  std::set<std::tuple<int, int, int>> flops_hit;
+  for (int i = 0; i < applied; i++) {
+    registers_hit.insert(flips[i].reg);
+    flops_hit.insert({flips[i].reg, flips[i].bit, flips[i].copy});
+  }
+  std::printf("RESULT flips %d of %d into %zu registers and %zu distinct flops, deferred cycles %d, latent %d, "
+              "slowest recovery %" PRId64 " cycles, harness %s, %.0f s\n",
+              applied, options.flips, registers_hit.size(), flops_hit.size(), deferred, latent, settle_max,
+              pass ? "PASS" : "FAIL", seconds);
   bool ok = pass && applied == options.flips && latent == 0;
   std::printf("%s gl_upset\n", ok ? "PASS" : "FAIL");
   return ok ? 0 : 1;

@@ -5,7 +5,9 @@ module tb_sl_gl_xstart;
   localparam int SlotCycles = 11;
   localparam int MarkerPhase = 5;
   localparam int ResetLow = 40;
-  localparam int Crossings = 40;
+  localparam int Crossings = 60;
+  localparam int InitCycles = 512;
+  localparam int AfterInit = 10 * SlotCycles;
   localparam int StatusLsb = 168;
   localparam int StatusW = 12;
 
@@ -21,6 +23,7 @@ module tb_sl_gl_xstart;
   wire [6*32-1:0] out_data;
   wire out_strobe;
   wire sda_oe;
+  logic [2:0][2:0] engine_state;
 
   sl_top u_dut (
       .clk       (clk),
@@ -39,6 +42,25 @@ module tb_sl_gl_xstart;
 
   always #1.135 clk = ~clk;
 
+  // SRAM initialization
+  // The loader engine state is bits 66:64 of its triplicated register, with
+  // EngInit encoded as zero. The nets keep their RTL names in the netlist.
+  assign engine_state[0] = {
+    u_dut.\u_store.u_loader.u_eng.g_copy[0].copy_q[66] ,
+    u_dut.\u_store.u_loader.u_eng.g_copy[0].copy_q[65] ,
+    u_dut.\u_store.u_loader.u_eng.g_copy[0].copy_q[64]
+  };
+  assign engine_state[1] = {
+    u_dut.\u_store.u_loader.u_eng.g_copy[1].copy_q[66] ,
+    u_dut.\u_store.u_loader.u_eng.g_copy[1].copy_q[65] ,
+    u_dut.\u_store.u_loader.u_eng.g_copy[1].copy_q[64]
+  };
+  assign engine_state[2] = {
+    u_dut.\u_store.u_loader.u_eng.g_copy[2].copy_q[66] ,
+    u_dut.\u_store.u_loader.u_eng.g_copy[2].copy_q[65] ,
+    u_dut.\u_store.u_loader.u_eng.g_copy[2].copy_q[64]
+  };
+
   // STIMULUS AND CHECKS
   // Outputs are checked and inputs changed at the falling edge.
   int errors = 0;
@@ -47,6 +69,8 @@ module tb_sl_gl_xstart;
   longint release_cycle;
   longint first_slot;
   longint end_cycle;
+  longint init_end = -1;
+  int checked_after_init = 0;
 
   initial begin
     release_cycle = ResetLow;
@@ -92,10 +116,25 @@ module tb_sl_gl_xstart;
         end
       end
 
+      // SRAM initialization
+      if (init_end < 0 && cycle > release_cycle && !$isunknown(
+              engine_state
+          ) && engine_state[0] != 0 && engine_state[1] != 0 && engine_state[2] != 0) begin
+        init_end = cycle;
+        $display("crossing %0d cycle %0d: SRAM initialization ended, %0d cycles after the release",
+                 crossing, slot_cycle, init_end - release_cycle);
+        if (init_end - release_cycle < InitCycles || init_end - release_cycle > InitCycles + 16) begin
+          $display("the initialization took %0d cycles, expected %0d", init_end - release_cycle,
+                   InitCycles);
+          errors++;
+        end
+      end
+
       // Running
       if (t >= 0) begin
         strobe_expected = slot_cycle == 0 && crossing >= 1;
         checked++;
+        if (init_end >= 0) checked_after_init++;
         // Icarus 13 calls a concatenation of known nets unknown, so the
         // outputs are copied to a variable before the check.
         watched = {out_strobe, sda_oe, out_data[StatusLsb+:StatusW]};
@@ -124,9 +163,12 @@ module tb_sl_gl_xstart;
       bx_marker = cycle % SlotCycles == MarkerPhase;
     end
 
-    $display("%0d cycles checked over %0d crossings, %0d frames, %0d errors", checked, Crossings,
-             strobes, errors);
-    if (errors == 0 && strobes == Crossings - 1) $display("tb_sl_gl_xstart: PASS");
+    $display(
+        "%0d cycles checked over %0d crossings, %0d of them after the initialization, %0d frames, %0d errors",
+        checked, Crossings, checked_after_init, strobes, errors);
+    if (init_end < 0) $display("the SRAM initialization did not end");
+    if (errors == 0 && strobes == Crossings - 1 && checked_after_init >= AfterInit)
+      $display("tb_sl_gl_xstart: PASS");
     else $display("tb_sl_gl_xstart: FAIL");
     $finish;
   end
