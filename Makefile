@@ -17,23 +17,50 @@ VL_UNIT_FLAGS := --binary --timing --assert -Wall -Wno-fatal -Wno-DECLFILENAME \
 all: ci
 
 # CONTINUOUS INTEGRATION
+# Lanes run side by side and the parts of a lane (joined by +) one after the
+# other. The lanes share no build folder or model. Each part runs its goals
+# in order with -k and writes its own log, which is printed whole when the
+# part ends so that parallel output never interleaves. A failed or missing
+# part fails the target.
+PART_LOG := $(BUILD)/parts
+PART_checks := lint elab gen-check regs-check
+PART_tables := gen-check regs-check
+PART_formal := -j 3 formal
+PART_unit := -j 4 unit
+PART_top := top-test encoder-check TOP_JOBS=6
+PART_mutants := mutants
+PART_coverage := coverage
+PART_fi := fi-ci FI_BUILD_JOBS=4
+CI_LANES := checks formal unit+coverage top+fi mutants
+TEST_LANES := tables unit top
+
+define run_lanes
+	@rm -rf $(PART_LOG); mkdir -p $(PART_LOG)
+	@part() { \
+		echo "start $$1 $$(date -u +%T), log $(PART_LOG)/$$1.log"; begin=$$(date +%s); \
+		$(MAKE) --no-print-directory -k $$2 > $(PART_LOG)/$$1.log 2>&1; status=$$?; \
+		seconds=$$(( $$(date +%s) - begin )); \
+		( flock 9; echo "== $$1"; cat $(PART_LOG)/$$1.log; \
+			echo "end $$1 $$(date -u +%T), $$seconds s, exit $$status" ) 9> $(PART_LOG)/lock; \
+		echo "$$1 $$seconds $$status" >> $(PART_LOG)/summary; \
+	}; \
+	$(foreach lane,$(1),( $(foreach p,$(subst +, ,$(lane)),part $(p) "$(PART_$(p))";) ) &) \
+	wait; \
+	failed=; echo "parts:"; \
+	for p in $(subst +, ,$(1)); do \
+		result=$$(grep "^$$p " $(PART_LOG)/summary 2>/dev/null); \
+		if [ -z "$$result" ]; then echo "  $$p: no result"; failed+=" $$p"; continue; fi; \
+		set -- $$result; printf '  %-9s %5d s  exit %d\n' $$1 $$2 $$3; \
+		[ $$3 -eq 0 ] || failed+=" $$p"; \
+	done; \
+	[ -z "$$failed" ] || { echo "failed parts:$$failed"; exit 1; }
+endef
+
 ci:
-	$(MAKE) lint
-	$(MAKE) elab
-	$(MAKE) gen-check regs-check
-	$(MAKE) -j 4 unit
-	$(MAKE) top-test TOP_JOBS=6
-	$(MAKE) encoder-check
-	$(MAKE) formal
-	$(MAKE) mutants
-	$(MAKE) coverage
-	$(MAKE) fi-ci
+	$(call run_lanes,$(CI_LANES))
 
 test:
-	$(MAKE) gen-check regs-check
-	$(MAKE) -j 4 unit
-	$(MAKE) top-test
-	$(MAKE) encoder-check
+	$(call run_lanes,$(TEST_LANES))
 
 # UNIT TESTBENCHES
 # Each testbench lists its RTL in dv/unit/<unit>/files.f and prints "<tb>: PASS".
@@ -79,10 +106,22 @@ encoder-check:
 	python3 dv/py/check_encoder.py --out $(BUILD)/top/cases
 
 # FORMAL PROOFS
-formal:
+# One target per proof, so that the proofs can run side by side.
+FORMAL_PROOFS := tmr_reg:sl_tmr_reg.sby strobe:sl_strobe.sby store_grant:sl_store_port.sby:grant \
+	store_repair:sl_store_port.sby:repair store_scrub:sl_store_port.sby:scrub \
+	commit_bound:sl_commit_bound.sby commit_sets:sl_commit_sets.sby
+FORMAL_NAMES := $(foreach proof,$(FORMAL_PROOFS),$(firstword $(subst :, ,$(proof))))
+
+# The weight-set proof has not closed (abc pdr ran 40 minutes without a
+# result), so `formal` leaves it out. Its property runs as the a_set_words
+# assertion in every top-level test, and formal-commit_sets runs the proof.
+.PHONY: $(addprefix formal-,$(FORMAL_NAMES))
+formal: $(addprefix formal-,$(filter-out commit_sets,$(FORMAL_NAMES)))
+
+$(addprefix formal-,$(FORMAL_NAMES)): formal-%:
 	@mkdir -p $(BUILD)/formal
-	cd dv/formal && sby -f -d $(abspath $(BUILD))/formal/tmr_reg sl_tmr_reg.sby
-	cd dv/formal && sby -f -d $(abspath $(BUILD))/formal/strobe sl_strobe.sby
+	cd dv/formal && sby -f -d $(abspath $(BUILD))/formal/$* \
+		$(wordlist 2,3,$(subst :, ,$(filter $*:%,$(FORMAL_PROOFS))))
 
 clean:
 	rm -rf $(BUILD)

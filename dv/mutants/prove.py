@@ -1,6 +1,7 @@
 """Proves with Yosys equivalence checking that a surviving planted test bug leaves its module unchanged."""
 
 import argparse
+import concurrent.futures
 import pathlib
 import re
 import subprocess
@@ -79,6 +80,7 @@ def main():
     parser.add_argument("--work", type=pathlib.Path, required=True)
     parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("--only", nargs="*", default=[])
+    parser.add_argument("--jobs", type=int, default=3)
     args = parser.parse_args()
 
     rows = {}
@@ -87,16 +89,24 @@ def main():
         row = entry.split("\t")
         rows[row[0]] = row
     claims = args.table.with_name("equivalent.tsv")
-    failed = 0
+    selected = []
     for entry in claims.read_text().splitlines()[1:]:
         ident, file_list, internal, _ = entry.split("\t", 3)
-        if args.only and ident not in args.only:
-            continue
+        if not args.only or ident in args.only:
+            selected.append((ident, file_list, internal))
+
+    def evaluate(claim):
+        ident, file_list, internal = claim
         files = flatten("rtl/sl_common.f") + flatten(file_list)
         names = [] if internal == "-" else internal.split()
-        result = prove(rows[ident], files, names, args.work, args.timeout)
-        print(f"{ident} {result}", flush=True)
-        failed += result != "equivalent"
+        return ident, prove(rows[ident], files, names, args.work, args.timeout)
+
+    # Each proof is one Yosys process, and two of them take minutes.
+    failed = 0
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for ident, result in pool.map(evaluate, selected):
+            print(f"{ident} {result}", flush=True)
+            failed += result != "equivalent"
     print(f"equivalence: {failed} not proved")
     return 1 if failed else 0
 

@@ -26,7 +26,7 @@ def run_row(row, root, work, timeout):
     for item in COPIED:
         source = root / item
         if source.is_dir():
-            shutil.copytree(source, copy / item, ignore=shutil.ignore_patterns("build"))
+            shutil.copytree(source, copy / item, ignore=shutil.ignore_patterns("build", "__pycache__"))
         elif source.exists():
             shutil.copy2(source, copy / item)
 
