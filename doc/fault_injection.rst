@@ -257,6 +257,10 @@ triplicated strobe register and the triplicated point-of-use report, and
 with the current counting rule. The idle stimulus took 322 s and the commit
 stimulus 353 s, each after an unflipped run of 17 s and 33 s.
 
+``make fi-full FI_JOBS=4`` was run again on the release RTL, which adds the
+reset release mask and the repair read from the bank of its delivery slot.
+It gave 20,000 flips with no miss.
+
 .. list-table::
    :header-rows: 1
 

@@ -125,6 +125,26 @@ longest first. The encoder cases keep their accumulator dumps for
      - a COMMIT and a window write as the first I2C transfer after
        ``rst_n``, and a COMMIT landing next to the crossing after a
        LINK_RESET
+   * - ``ring_swap``
+     - ring parity failures whose repairs are granted from cycle 8 of
+       ``x_w - 1`` to cycle 4 of ``x_w``, around the bank swap of two
+       commits, each repair delivered from the set of its slot
+   * - ``stress_commit``
+     - back-to-back commits changing ``L``, ``A`` and ``N``, early
+       ORBIT_START while armed and during the load, a COMMIT during the load
+       (refused as busy), one just after a commit ends, and a window write
+       racing that end
+   * - ``stress_links``
+     - one realigned lane per slot cycle 0 to 10, LINK_RESET and link stops
+       around commits, ``A`` too small for some lanes and raised again
+   * - ``stress_fcmd``
+     - ORBIT_START and COUNTER_RESET on the last crossing of an orbit, on
+       BX 0 and repeated, and corrupted codes, while a commit is armed and
+       loads
+   * - ``stress_regs``
+     - every counter byte read while errors occur, writes to read-only and
+       unmapped addresses with CLEAR_COUNTERS in the same transfer, a refused
+       out-of-range set and an abandoned byte
    * - ``case:<name>``
      - the encoder cases of ``dv/tests/cases``, latent codes bit-exact
        against the model
@@ -475,3 +495,15 @@ Only ``gl-xstart`` is short enough for CI, and only once a netlist is at
 hand, because ``make synth`` is not part of CI. Verilator spends most of
 the build in one inlining step whose time grows with the square of the
 number of cells of one type (45,406 ``DFFHQx4``).
+
+Release 1.0
+-----------
+
+For release 1.0 we ran a full ``.ci/run`` on a clean clone with an empty
+HOME (passed in 50.3 minutes), ``fi-full`` on the release RTL (20,000 flips,
+no miss) and the three gate-level targets on a netlist synthesized before
+the last RTL changes of the release. ``make pnr`` signed off ``sl_timing``
+and ``sl_weight_store``, and the other five units stopped in detailed
+routing. The weight-set proof stays undecided and is checked as
+``a_set_words`` in simulation only. ``make synth`` was not run on the
+release RTL.

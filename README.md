@@ -59,16 +59,36 @@ It runs lint (Verilator `-Wall`, slang and the Verible format check),
 elaboration checks in Yosys, the register-header and generated-table checks,
 the unit and top-level tests, the encoder check against onnxruntime, the
 formal proofs, the planted-bug (mutant) runs, coverage and the CI share of
-the fault injection. Every random top-level test runs on three fixed seeds.
-`make synth` synthesizes the full design for ASAP7 and reports slow-corner
-timing, `make fi-full` runs all 20,000 flips, `make pnr` lays out the units
+the fault injection. The parts run side by side in five lanes, and each
+part's log lands in `build/parts`. Every random top-level test runs on three
+fixed seeds. `make synth` synthesizes the full design for ASAP7 and reports
+slow-corner timing, `make fi-full` runs all 20,000 flips, `make pnr` lays out
+the units, `make unit-reduced` runs the MAC and aligner testbenches at the
+reduced layout sizes, `make formal-commit_sets` runs the weight-set proof,
 and `make gl-xstart`, `gl-top` and `gl-upset` simulate the synthesized
-netlist; none of these is part of CI.
+netlist. None of these is part of CI.
 
 The tools are Verilator 5, slang, Yosys with `read_slang`, SymbiYosys,
 OpenROAD-flow-scripts for synthesis and layout, Icarus Verilog for the
 gate-level start from X, and Python 3 with NumPy, onnx and
 onnxruntime (installed by `.ci/run`).
+
+## Release 1.0
+
+Release 1.0 has every feature listed above, and no known data corruption or
+hang. For it we ran, on this machine:
+
+- a full `.ci/run` on a clean clone with an empty HOME (passed in 50.3
+  minutes), which covers every item of `make ci` on the released RTL,
+- `fi-full` on the released RTL (20,000 flips, no miss),
+- `make pnr` unit by unit, with the outcome per unit in the table below,
+- `gl-xstart`, `gl-top` and `gl-upset` on a netlist synthesized before the
+  last RTL changes of the release (the reset release mask, the
+  configuration-sized ports and the repair-bank fix).
+
+Not run for it: the weight-set proof to a result (it stays undecided),
+`gl-top` and `gl-upset` on a netlist of the released RTL, and `make synth`
+of the released RTL. The known issues below give the open points.
 
 ## Measured results
 
@@ -77,7 +97,7 @@ each one is named with it.
 
 | Result | Measured | Target | Make target |
 | --- | --- | --- | --- |
-| Frame timing | every frame of every top-level test, 70 runs over three seeds, in cycle 0 of crossing `t + L`, `out_strobe` once per 11 cycles, zero cycles of deviation | zero deviation | `top-test` |
+| Frame timing | every frame of every top-level test, 85 runs over three seeds, in cycle 0 of crossing `t + L`, `out_strobe` once per 11 cycles, zero cycles of deviation | zero deviation | `top-test` |
 | Fixed depth `P` | 5 crossings (`uc1_l8_a3` runs at `L = 8`, `A = 3`) | 5 or fewer | `top-test` |
 | Multiplier utilization | 2,400 products in 2,464 lane-cycles (97.4%) | 97.4% | `unit-mac` |
 | Feature before rounding against `x_c * 2^k / S`, every code, scale and mantissa | within 0.0694 LSB; features within 0.5643 LSB | 0.08 LSB, 0.58 LSB | `unit-norm` |
@@ -89,45 +109,57 @@ each one is named with it.
 | Worst hold slack, same netlist | -19 ps, only at flops fed straight from input pins | positive | `synth` |
 | Standard-cell area after synthesis | 46,049 µm², 293,931 cells | | `synth` |
 | Triplicated flops left in the netlist | 2,969 in each of the three copies, majority reset on one majority cell | three equal sets | `synth` |
-| Netlist from X in Icarus | `out_strobe`, `sda_oe` and the status bits known in all 440 cycles of the first 40 crossings, a strobe in cycle 0 of every crossing | every control output known | `gl-xstart` |
-| Layout of `sl_timing` (full size, 6,182 cells) | 6,190 of 6,190 nets routed, 0 DRC, setup +672.8 ps (WC) and +887.6 ps (BC), hold +10.0 ps (WC) and +15.7 ps (BC), 820.7 µm² | routed, clean, no negative slack | `pnr-sl_timing` |
-| Layout of `sl_weight_store` (full size, 5,671 cells, with its fakeram macros) | 5,860 of 5,860 nets routed, 0 DRC, setup +298.1 ps (WC) and +1,293.5 ps (BC), hold +40.3 ps (WC) and +10.3 ps (BC), 2,394.4 µm² | routed, clean, no negative slack | `pnr-sl_weight_store` |
-| Formal proofs | triplicated register, and output strobe with one copy of any phase or strobe register flipped in any cycle, proved unbounded | pass | `formal` |
-| Fault injection, 20,000 single-flop flips over two stimuli | no miss: no latency slip, no frame changed by triplicated or ECC state, no ring or datapath flip spoiling more than one frame, every spoiled ring frame flagged | no miss | `fi-full` |
-| Fault injection, CI share | 4,000 flips over two stimuli and 1,000 flips aimed at the six reset-synchronizer flops around the release, no miss | no miss | `fi-ci` |
-| RTL line and branch coverage | 99.6% of lines, 96.7% of branches, all 20 cover points hit | 90% | `coverage` |
+| Netlist from X in Icarus | `out_strobe`, `sda_oe` and the status bits known in all 660 cycles of the first 60 crossings, 168 of them after the SRAM initialization | every control output known | `gl-xstart` |
+| Harness test on the netlist | `smoke` passes, weights committed and every frame equal to the model's, in 377 s | pass | `gl-top` |
+| Single flips into the netlist's triplicated copies | 300 flips into all 45 triplicated registers (260 flops), no frame slipped or wrong | no miss, at least 300 flips | `gl-upset` |
+| Layout of `sl_timing` (full size) | 6,666 of 6,666 nets routed, 0 DRC, setup +797.9 ps (WC) and +982.6 ps (BC), hold +27.9 ps (WC) and +19.4 ps (BC), 858.2 µm², 6,651 cells | routed, clean, no negative slack | `pnr-sl_timing` |
+| Layout of `sl_weight_store` (full size, with its fakeram macros) | 5,724 of 5,724 nets routed, 0 DRC, setup +470.6 ps (WC) and +1,355.4 ps (BC), hold +23.4 ps (WC) and +10.9 ps (BC), 2,384.1 µm², 5,532 cells | routed, clean, no negative slack | `pnr-sl_weight_store` |
+| Layouts of `sl_link_align`, `sl_unpack_norm`, `sl_mac_array`, `sl_frame_builder` and `sl_slow_ctrl` | not finished: each passed CTS and global routing with WC setup slack from +546 to +1,045 ps, then stopped in detailed routing | routed, clean, no negative slack | `pnr-<unit>` (missed, see known issues) |
+| Formal proofs | triplicated register and output strobe; weight store: one port grant per cycle, a ring repair granted in its own MAC cycle of the next slot from the bank of that slot, a scrub write-back never on an address written after its read (all unbounded, `abc pdr`); a taken commit ends within `N + 142` crossings (4-step induction) | pass | `formal` |
+| Weight sets never mixed in a frame | undecided (no result after 2,400 s); the same property holds as `a_set_words` in every top-level run | proved | `formal-commit_sets` (missed, see known issues) |
+| Fault injection, 20,000 single-flop flips over two stimuli | no miss on the released RTL: no latency slip, no frame changed by triplicated or ECC state, no ring or datapath flip spoiling more than one frame, every spoiled ring frame flagged | no miss | `fi-full` |
+| Fault injection, CI share | 4,000 flips over two stimuli, 1,000 flips around the power-up release and 700 around a reset in mid-run, no miss | no miss | `fi-ci` |
+| RTL line and branch coverage | 99.5% of lines, 96.7% of branches, all 20 cover points hit | 90%, every cover point | `coverage` |
 | Planted test bugs | 23 of 30 killed by their tests, 6 proved equivalent, 1 waived with its reason | 30, at most two waived | `mutants` |
+| CI run time | 50.3 minutes on a clean clone with an empty HOME | under 30 minutes | `.ci/run` (missed, see known issues) |
 
-Timing after synthesis uses ideal clocks and no wires, and the reset nets are
-not yet buffered, so only the data-pin paths are reported. The worst paths
-run from the weight SRAM's read data through the SEC-DED decoder and
-re-encoder into the scrubber's write-back word and the loader's copy word
-(1,586 ps). The five hold violations are the I2C synchronizer and link
-sample flops, which take input pins directly with a zero minimum input
-delay and ideal clocks.
+The synthesis figures come from the RTL before the release mask, the
+configuration-sized ports and the repair-bank fix, and `make synth` has not
+run on the released RTL. Timing after synthesis uses ideal clocks and no
+wires, and the reset nets are not yet buffered, so only the data-pin paths
+are reported. The worst paths run from the weight SRAM's read data through
+the SEC-DED decoder and re-encoder into the scrubber's write-back word and
+the loader's copy word (1,586 ps). The five hold violations are the I2C
+synchronizer and link sample flops, which take input pins directly with a
+zero minimum input delay and ideal clocks.
 
 Place and route runs unit by unit (`make pnr`, outside CI) from one
 `syn/pnr/config.mk` and one `syn/pnr/unit.sdc`. The SDC gives every port
 separate minimum and maximum delays, taken from the neighbour that drives
 or receives it (`make pnr-budget` measures them on the full-size
 synthesized units), so that every path between two units is budgeted to
-one cycle in total. Units past 40,000 cells are laid out at a reduced size
-of the same RTL: `sl_link_align` with 4 links, and `sl_mac_array` with one
-tile, 4 filters, 8 latent codes and 36 lanes. Their full-size cell counts
+one cycle in total. The delays count from the clock at one of the unit's
+own flops, because at the top level a neighbour launches and captures at
+the same insertion delay. The I2C pins keep the pin budget with no
+exception, because they only feed synchronizers. Units past 40,000 cells
+are laid out at a reduced size of the same RTL: `sl_link_align` with 4
+links, and `sl_mac_array` with one tile, 4 filters, 8 latent codes, 36
+lanes, a dense width of 3 and 4 weight groups. Their full-size cell counts
 from the flow's synthesis (`pnr-sizes`) are:
 
 | Unit | Cells | Area (µm²) | Laid out at |
 | --- | --- | --- | --- |
-| `sl_timing` | 5,835 | 786 | full size |
+| `sl_timing` | 5,878 | 788 | full size |
 | `sl_link_align` | 72,233 | 10,151 | 4 links |
-| `sl_unpack_norm` | 26,810 | 3,608 | full size |
-| `sl_mac_array` | 136,923 | 21,978 | 1 tile, 4 filters, 8 latents, 36 lanes (22,784 cells) |
-| `sl_weight_store` | 5,010 | 2,289 | full size |
-| `sl_frame_builder` | 37,510 | 5,276 | full size |
+| `sl_unpack_norm` | 20,845 | 2,758 | full size |
+| `sl_mac_array` | 136,492 | 21,948 | 1 tile, 4 filters, 8 latents, 36 lanes |
+| `sl_weight_store` | 4,852 | 2,276 | full size |
+| `sl_frame_builder` | 37,399 | 5,278 | full size |
 | `sl_slow_ctrl` | 22,469 | 3,414 | full size |
 
-These counts, the port budget and both layouts above were made on the RTL
-before the normalizer rewrite and the majority reset.
+These counts and the port budget come from the RTL before the release mask
+and the repair-bank fix, which add a few triplicated flops to `sl_timing`,
+`sl_slow_ctrl` and `sl_weight_store` and change no port.
 
 ## Known issues
 
@@ -143,51 +175,77 @@ by reasoning, or a part not yet built.
   96.5% and 98.2% in trial runs that are not committed. The other four cases
   reach 99.79% to 100%, and against the float network fed with the block's
   own features every case is at 99.84% or more.
-- Place and route is signed off for `sl_timing` and `sl_weight_store` only.
-  The first layout of `sl_weight_store` missed hold at the BC corner by
-  6.2 ps on a wire into the fakeram's write-data pin (50 ps hold in its
-  library), and the second, with a 20 ps hold margin in the repair step,
-  passed. `sl_slow_ctrl` and `sl_mac_array` were stopped in detailed
-  routing after more than an hour, and `sl_link_align`, `sl_unpack_norm`
-  and `sl_frame_builder` have not been laid out, so the five input-pin hold
-  violations of synthesis are not yet shown closed.
-  `make pnr` has not run end to end.
-- The layouts, the port budget in `syn/pnr/unit.sdc` and the unit cell
-  counts come from the RTL before the normalizer rewrite and the majority
-  reset. The new `rst_vote_ni` ports have no budget yet, so `make
-  pnr-budget` must run again before `make pnr`.
-- The unit port types (`sl_aligned_t`, `sl_feat_t`, `sl_acc_t`,
-  `sl_fcfg_t`) are sized from the package's default configuration, not the
-  unit's `CFG` parameter. At the reduced layout sizes the ports are then
-  silently truncated or zero-filled (`sl_mac_array` bias and shift, `acc`,
-  and `sl_link_align`'s aligned word), so those reduced configurations are
-  not functionally correct and have not been simulated.
-- The Verilator model of the synthesized netlist did not finish building
-  (56 minutes of verilation, then over half an hour per C++ file), so
-  `gl-top` has not passed a harness test and `gl-upset` has injected no
-  upset into the netlist. Only `gl-xstart` has run on the netlist.
-- The synthesized netlist has five hold violations of up to 19 ps at flops
-  fed straight from input pins, with ideal clocks and a zero minimum input
-  delay (`synth`).
-- `gl-xstart` covers 40 crossings with idle inputs and ends before the
-  512-cycle SRAM initialization is over.
-- When the reset synchronizers release one cycle apart, the timing unit
-  counts one register mismatch (counter 0), because its slot-phase counter
-  runs before the first slot. `unit-timing` expects that count.
-- In slow control the first flop of the arming chain stays on synchronizer
-  0, so a pulse on that synchronizer can stop slow-control mismatches from
-  being counted for one cycle.
-- The reset share of the fault injection flips the synchronizers around the
-  power-up release only. It never asserts `rst_n` while frames flow.
+- Place and route is signed off for `sl_timing` (released RTL) and
+  `sl_weight_store` (RTL before the repair-bank fix, which adds one
+  triplicated flop and a bank select on the repair address). The other five
+  units are not signed off after two attempts each. No failing timing path
+  was found. Every second attempt passed CTS and global routing with
+  positive WC setup slack, and the misses are run time and memory in
+  detailed routing (7 to 9 GB and over 45 minutes per unit at two threads):
+  - `sl_frame_builder`: the first attempt failed in CTS, when hold repair
+    reached its buffer limit at -191 ps, because the port delays then
+    counted from the ideal clock edge. The second passed global routing at
+    +546.2 ps and was killed for memory in detailed routing.
+  - `sl_unpack_norm`: the first attempt was stopped in detailed routing when
+    the SDC changed. The second passed global routing at +1,032.4 ps and was
+    killed for memory at 70% of the first detailed-routing pass.
+  - `sl_mac_array` (reduced): the first attempt was stopped in detailed
+    routing after more than an hour. The second passed global routing at
+    +725.3 ps and was killed for memory at 70% of the first pass.
+  - `sl_link_align` (reduced): the first attempt was stopped in global
+    routing when the SDC changed. The second passed global routing at
+    +941.0 ps and was stopped at 90% of the first pass (3,131 open
+    violations) to free memory for CI.
+  - `sl_slow_ctrl`: the first attempt was stopped in detailed routing after
+    more than an hour. The second passed global routing at +1,045.2 ps and
+    was stopped at 50% of the first pass (1,674 open violations).
+  The five input-pin hold violations of synthesis sit in `sl_link_align` and
+  `sl_slow_ctrl`, so they are not yet shown closed by layout.
+- The weight-set proof (`formal-commit_sets`) has not closed: `abc pdr`
+  gave no result in 180 s nor in 2,400 s, so `make formal` leaves it out.
+  Before the repair-bank fix its harness and the `a_set_words` assertion
+  found a real fault (a repair granted just after the bank swap read the new
+  set for a slot that still ran the old one). The property now holds as
+  `a_set_words` in every top-level run, but it is not proved.
+- The commit-bound proof rests on about 70 invariants in its harness that
+  read RTL internals by path, and it assumes no ring repair. The proof
+  harnesses release the three reset copies together, upset no flop and merge
+  the triplicated copies, so staggered releases and upsets are covered by
+  simulation and fault injection only.
+- The gate-level runs used a netlist synthesized before the last RTL changes
+  of the release, and `gl-upset` ran with its own copy of the commit search,
+  since replaced by the shared one with the same start, step and span. The
+  Verilator model of the netlist takes about an hour to verilate (one
+  inlining step grows with the square of the number of flops of one type),
+  so `gl-top` and `gl-upset` stay out of CI. `gl-xstart` reads three
+  internal nets by their RTL names.
+- The unit testbenches and the fault-injection share test the rule that a
+  staggered reset release counts no mismatch in the timing unit and slow
+  control only. The reset share around a mid-run reset runs on one seed, so
+  one slot phase, in CI.
+- `sl_pkg` holds both the default-sized payload types and the class
+  `sl_types`, sized from a unit's `CFG`. The weight store and slow control
+  still use the default-sized types, which `sl_top` checks against the
+  configuration in simulation only. Verilator 5.052 needs a `sed` on two
+  generated lines to build the `--savable` fault-injection model with that
+  class (`dv/fi/fi.mk`).
 - A COMMIT before the SRAM initialization ends and a window access during a
   load cannot be reached through I2C at legal speeds, so their specified
   behaviour (the commit is held, the access waits) is tested in
   `unit-timing` and `unit-store` only.
 - The specification leaves open the scrub period, whether a double error is
-  counted again on every sweep, which loader slot meets a given word and
-  when a repair is read. The top-level model accepts each outcome the
-  specification allows (a single error must be written back within 160
-  crossings, counter 8 has a lower bound only), so those orders are not
-  checked exactly.
-- CI misses its half-hour aim: a full `.ci/run` on a clean clone took
-  32.4 minutes here, of which the three-seed `top-test` took about 4.
+  counted again on every sweep, which loader slot meets a given word, and
+  whether the aligned read of the switch crossing still counts a stamp
+  mismatch on a lane that the new `A` refuses. The top-level model accepts
+  each outcome the specification allows (a single error must be written back
+  within 160 crossings, counter 8 has a lower bound only), so those orders
+  are not checked exactly.
+- The proof, mutant and fault-injection time-outs are wall-clock, so a
+  heavily loaded machine can fail CI on a time-out.
+- CI misses its half-hour aim. The full `.ci/run` on a clean clone took
+  50.3 minutes here (163 CPU-minutes), with the parts in five lanes side by
+  side and layouts running at the lowest priority. Under that load the
+  unit tests took 20 minutes, the coverage build 26 and `top-test` 36,
+  against 2, 6 and 5 minutes when the parts ran one after another. The
+  lanes ask for about 22 threads on 8 cores, and the slowest lanes
+  (`mutants`, and `top-test` with `fi-ci`) set the time.
