@@ -500,7 +500,8 @@ Release 1.0
 -----------
 
 For release 1.0 we ran a full ``.ci/run`` on a clean clone with an empty
-HOME (passed in 50.3 minutes), ``fi-full`` on the release RTL (20,000 flips,
+HOME twice (passed in 50.3 minutes beside layouts, and in 25.7 minutes on an
+idle machine), ``fi-full`` on the release RTL (20,000 flips,
 no miss) and the three gate-level targets on a netlist synthesized before
 the last RTL changes of the release. ``make pnr`` signed off ``sl_timing``
 and ``sl_weight_store``, and the other five units stopped in detailed
