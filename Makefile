@@ -170,16 +170,16 @@ include syn/pnr/pnr.mk
 MUTANT_CONTROL := rtl/sl_timing.sv rtl/timing/sl_slot_count.sv rtl/timing/sl_commit_seq.sv \
 	rtl/timing/sl_fcmd_decode.sv rtl/timing/sl_xing_hist.sv rtl/sl_link_align.sv \
 	rtl/align/sl_align_lock.sv rtl/sl_weight_store.sv rtl/store/sl_weight_loader.sv \
-	rtl/store/sl_weight_scrub.sv rtl/sl_slow_ctrl.sv rtl/slow/sl_i2c_filter.sv \
-	rtl/slow/sl_i2c_target.sv rtl/slow/sl_regfile.sv rtl/slow/sl_counters.sv \
+	rtl/store/sl_weight_scrub.sv rtl/sl_slow_ctrl.sv rtl/prim/sl_i2c_filter.sv \
+	rtl/prim/sl_i2c_target.sv rtl/slow/sl_regfile.sv rtl/slow/sl_counters.sv \
 	rtl/slow/sl_weight_window.sv rtl/sl_frame_builder.sv rtl/frame/sl_frame_out.sv rtl/sl_mac_array.sv
 MUTANT_DATAPATH := rtl/sl_unpack_norm.sv rtl/prim/sl_csa_tree.sv rtl/norm/sl_norm_clamp.sv \
 	rtl/norm/sl_norm_decode.sv rtl/norm/sl_norm_mult.sv rtl/norm/sl_norm_sum.sv \
 	rtl/mac/sl_act_buffer.sv rtl/mac/sl_conv_requant.sv rtl/mac/sl_mac_lane.sv rtl/mac/sl_mac_tree.sv \
 	rtl/mac/sl_weight_ring.sv rtl/align/sl_align_lane.sv rtl/align/sl_sync_search.sv \
-	rtl/frame/sl_crc8.sv rtl/frame/sl_delay_line.sv rtl/frame/sl_frame_pack.sv \
+	rtl/prim/sl_crc8.sv rtl/frame/sl_delay_line.sv rtl/frame/sl_frame_pack.sv \
 	rtl/frame/sl_l1_distance.sv rtl/frame/sl_requant.sv
-MUTANT_TESTS := rtl/prim/sl_csa_tree.sv=unit-norm rtl/sl_timing.sv=unit-timing rtl/timing=unit-timing rtl/sl_link_align.sv=unit-align \
+MUTANT_TESTS := rtl/prim/sl_csa_tree.sv=unit-norm rtl/prim/sl_i2c_filter.sv=unit-slow rtl/prim/sl_i2c_target.sv=unit-slow rtl/prim/sl_crc8.sv=unit-frame rtl/sl_timing.sv=unit-timing rtl/timing=unit-timing rtl/sl_link_align.sv=unit-align \
 	rtl/align=unit-align rtl/sl_unpack_norm.sv=unit-norm rtl/norm=unit-norm rtl/sl_mac_array.sv=unit-mac \
 	rtl/mac=unit-mac rtl/sl_weight_store.sv=unit-store rtl/store=unit-store \
 	rtl/sl_frame_builder.sv=unit-frame rtl/frame=unit-frame rtl/sl_slow_ctrl.sv=unit-slow rtl/slow=unit-slow

@@ -1,6 +1,12 @@
 // Shared configuration, constants and interface types of Shoreline-AE.
 package sl_pkg;
 
+  // SHARED DEFINITIONS
+  import sl_prim_pkg::sl_ecc_bits;
+  import sl_prim_pkg::sl_reg_req_t;
+  import sl_prim_pkg::sl_reg_rsp_t;
+  export sl_prim_pkg::*;
+
   // BUILD CONFIGURATION
   typedef struct packed {
     int unsigned num_links;       // input links
@@ -110,11 +116,6 @@ package sl_pkg;
   localparam logic [CycleW-1:0] CycOut = 4'd0;
 
   // FAST COMMANDS
-  localparam logic [7:0] FcmdIdle = 8'h00;
-  localparam logic [7:0] FcmdOrbitStart = 8'h1E;
-  localparam logic [7:0] FcmdLinkReset = 8'h2D;
-  localparam logic [7:0] FcmdCounterReset = 8'h33;
-
   typedef enum logic [1:0] {
     CmdNone,
     CmdOrbitStart,
@@ -306,19 +307,6 @@ package sl_pkg;
     logic [CycleW-1:0] strobe_cycle;
   } sl_lane_status_t;
 
-  // REGISTER BUS (I2C target to register file)
-  typedef struct packed {
-    logic valid;
-    logic write;
-    logic [15:0] addr;
-    logic [7:0] wdata;
-  } sl_reg_req_t;
-
-  typedef struct packed {
-    logic [7:0] rdata;
-    logic       err;    // address unmapped or write refused
-  } sl_reg_rsp_t;
-
   // WEIGHT WINDOW (register file to weight store)
   typedef struct packed {
     logic              valid;  // held until done
@@ -414,18 +402,5 @@ package sl_pkg;
     StoreOpScrubRead,
     StoreOpScrubWrite
   } sl_store_op_e;
-
-  // FUNCTIONS
-
-  // Check bits of an extended Hamming SEC-DED code over k data bits
-  function automatic int unsigned sl_ecc_bits(input int unsigned k);
-    int unsigned r;
-    r = 1;
-    while ((1 << r) < k + r + 1) begin
-      r++;
-    end
-    return r + 1;
-  endfunction
-
 
 endpackage

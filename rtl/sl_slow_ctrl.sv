@@ -103,7 +103,8 @@ module sl_slow_ctrl
   // I2C TARGET
   sl_i2c_target #(
       .reg_req_t(reg_req_t),
-      .reg_rsp_t(reg_rsp_t)
+      .reg_rsp_t(reg_rsp_t),
+      .ADDR_HIGH(I2cAddrHigh)
   ) u_target (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),

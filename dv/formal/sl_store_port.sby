@@ -10,9 +10,9 @@ mode prove
 abc pdr
 
 [script]
-grant: read_slang -D FORMAL -D STORE_GRANT --blackboxed-module fakeram_256x64 --blackboxed-module fakeram_512x8 sl_pkg.sv sl_voter.sv sl_tmr_reg.sv sl_secded_enc.sv sl_secded_dec.sv fakeram_256x64.sv fakeram_512x8.sv sl_sram_weight.sv sl_weight_loader.sv sl_weight_scrub.sv sl_weight_store.sv sl_store_port_fv.sv --top sl_store_port_fv
-repair: read_slang -D FORMAL -D STORE_REPAIR --blackboxed-module fakeram_256x64 --blackboxed-module fakeram_512x8 sl_pkg.sv sl_voter.sv sl_tmr_reg.sv sl_secded_enc.sv sl_secded_dec.sv fakeram_256x64.sv fakeram_512x8.sv sl_sram_weight.sv sl_weight_loader.sv sl_weight_scrub.sv sl_weight_store.sv sl_store_port_fv.sv --top sl_store_port_fv
-scrub: read_slang -D FORMAL -D STORE_SCRUB --blackboxed-module fakeram_256x64 --blackboxed-module fakeram_512x8 sl_pkg.sv sl_voter.sv sl_tmr_reg.sv sl_secded_enc.sv sl_secded_dec.sv fakeram_256x64.sv fakeram_512x8.sv sl_sram_weight.sv sl_weight_loader.sv sl_weight_scrub.sv sl_weight_store.sv sl_store_port_fv.sv --top sl_store_port_fv
+grant: read_slang -D FORMAL -D STORE_GRANT --blackboxed-module fakeram_256x64 --blackboxed-module fakeram_512x8 sl_prim_pkg.sv sl_pkg.sv sl_voter.sv sl_tmr_reg.sv sl_secded_enc.sv sl_secded_dec.sv fakeram_256x64.sv fakeram_512x8.sv sl_sram_weight.sv sl_weight_loader.sv sl_weight_scrub.sv sl_weight_store.sv sl_store_port_fv.sv --top sl_store_port_fv
+repair: read_slang -D FORMAL -D STORE_REPAIR --blackboxed-module fakeram_256x64 --blackboxed-module fakeram_512x8 sl_prim_pkg.sv sl_pkg.sv sl_voter.sv sl_tmr_reg.sv sl_secded_enc.sv sl_secded_dec.sv fakeram_256x64.sv fakeram_512x8.sv sl_sram_weight.sv sl_weight_loader.sv sl_weight_scrub.sv sl_weight_store.sv sl_store_port_fv.sv --top sl_store_port_fv
+scrub: read_slang -D FORMAL -D STORE_SCRUB --blackboxed-module fakeram_256x64 --blackboxed-module fakeram_512x8 sl_prim_pkg.sv sl_pkg.sv sl_voter.sv sl_tmr_reg.sv sl_secded_enc.sv sl_secded_dec.sv fakeram_256x64.sv fakeram_512x8.sv sl_sram_weight.sv sl_weight_loader.sv sl_weight_scrub.sv sl_weight_store.sv sl_store_port_fv.sv --top sl_store_port_fv
 prep -top sl_store_port_fv
 cutpoint -blackbox
 async2sync
@@ -22,6 +22,7 @@ flatten
 opt_merge
 
 [files]
+../../rtl/prim/sl_prim_pkg.sv
 ../../rtl/sl_pkg.sv
 ../../rtl/prim/sl_voter.sv
 ../../rtl/prim/sl_tmr_reg.sv

@@ -1,4 +1,3 @@
-rtl/frame/sl_crc8.sv
 rtl/frame/sl_requant.sv
 rtl/frame/sl_l1_distance.sv
 rtl/frame/sl_frame_pack.sv

@@ -119,7 +119,10 @@ module sl_frame_out
   end
 
   // Only the tag bits vary, so synthesis keeps a 12-input XOR network.
-  sl_crc8 u_stamp_crc (
+  sl_crc8 #(
+      .DATA_W(FrameW - CrcW),
+      .POLY  (CrcPoly)
+  ) u_stamp_crc (
       .data_i(stamp_body[FrameW-1:CrcW]),
       .crc_o (stamp_crc)
   );

@@ -60,7 +60,10 @@ module sl_frame_pack
   end
 
   // BODY CRC
-  sl_crc8 u_body_crc (
+  sl_crc8 #(
+      .DATA_W(FrameW - CrcW),
+      .POLY  (CrcPoly)
+  ) u_body_crc (
       .data_i(body[FrameW-1:CrcW]),
       .crc_o (body_crc)
   );
@@ -76,7 +79,10 @@ module sl_frame_pack
 
   // ANOMALY CRC FIX-UP
   // The CRC is linear, so a set anomaly bit adds a constant to the body CRC.
-  sl_crc8 u_anomaly_crc (
+  sl_crc8 #(
+      .DATA_W(FrameW - CrcW),
+      .POLY  (CrcPoly)
+  ) u_anomaly_crc (
       .data_i(AnomalyOnly[FrameW-1:CrcW]),
       .crc_o (anomaly_crc)
   );

@@ -1,7 +1,7 @@
 // Extended Hamming SEC-DED decoder.
 module sl_secded_dec #(
     parameter  int unsigned DATA_W = 32,
-    localparam int unsigned CODE_W = DATA_W + sl_pkg::sl_ecc_bits(DATA_W)
+    localparam int unsigned CODE_W = DATA_W + sl_prim_pkg::sl_ecc_bits(DATA_W)
 ) (
     input  logic [CODE_W-1:0] code_i,
     output logic [DATA_W-1:0] data_o,
@@ -9,7 +9,7 @@ module sl_secded_dec #(
     output logic              double_o
 );
 
-  localparam int unsigned HammingBits = sl_pkg::sl_ecc_bits(DATA_W) - 1;
+  localparam int unsigned HammingBits = sl_prim_pkg::sl_ecc_bits(DATA_W) - 1;
   localparam int unsigned HammingW = CODE_W - 1;
 
   function automatic int unsigned data_pos(input int unsigned j);

@@ -1,13 +1,13 @@
 // Extended Hamming SEC-DED encoder.
 module sl_secded_enc #(
     parameter  int unsigned DATA_W = 32,
-    localparam int unsigned CODE_W = DATA_W + sl_pkg::sl_ecc_bits(DATA_W)
+    localparam int unsigned CODE_W = DATA_W + sl_prim_pkg::sl_ecc_bits(DATA_W)
 ) (
     input  logic [DATA_W-1:0] data_i,
     output logic [CODE_W-1:0] code_o
 );
 
-  localparam int unsigned HammingBits = sl_pkg::sl_ecc_bits(DATA_W) - 1;
+  localparam int unsigned HammingBits = sl_prim_pkg::sl_ecc_bits(DATA_W) - 1;
   localparam int unsigned HammingW = CODE_W - 1;
 
   // Position (1-based) of data bit j among the non-power-of-two positions

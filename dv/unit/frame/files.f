@@ -1,5 +1,4 @@
 -f rtl/sl_common.f
-rtl/frame/sl_crc8.sv
 rtl/frame/sl_requant.sv
 rtl/frame/sl_l1_distance.sv
 rtl/frame/sl_frame_pack.sv

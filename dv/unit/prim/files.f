@@ -1,5 +1,4 @@
 -f rtl/sl_common.f
-rtl/frame/sl_crc8.sv
 rtl/timing/sl_slot_count.sv
 rtl/frame/sl_frame_out.sv
 dv/formal/sl_tmr_reg_fv.sv

@@ -1,6 +1,4 @@
 -f rtl/sl_common.f
-rtl/slow/sl_i2c_filter.sv
-rtl/slow/sl_i2c_target.sv
 rtl/slow/sl_counters.sv
 rtl/slow/sl_weight_window.sv
 rtl/slow/sl_regfile.sv

@@ -1,9 +1,9 @@
 // Parallel CRC-8 over a block of bits, most significant bit shifted in first.
 module sl_crc8
-  import sl_pkg::*;
+  import sl_prim_pkg::*;
 #(
-    parameter int unsigned DATA_W = FrameW - CrcW,
-    parameter logic [CrcW-1:0] POLY = CrcPoly
+    parameter int unsigned DATA_W = 32,
+    parameter logic [CrcW-1:0] POLY = 8'h1D  // x^8 + x^4 + x^3 + x^2 + 1
 ) (
     input  logic [DATA_W-1:0] data_i,
     output logic [  CrcW-1:0] crc_o

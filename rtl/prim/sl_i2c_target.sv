@@ -1,9 +1,10 @@
 // I2C target that turns transfers into byte accesses on the register bus.
 module sl_i2c_target
-  import sl_pkg::*;
+  import sl_prim_pkg::*;
 #(
     parameter type reg_req_t = sl_reg_req_t,
-    parameter type reg_rsp_t = sl_reg_rsp_t
+    parameter type reg_rsp_t = sl_reg_rsp_t,
+    parameter logic [3:0] ADDR_HIGH = 4'b0110  // upper target address bits
 ) (
     input  logic           clk_i,
     input  logic     [2:0] rst_ni,
@@ -65,7 +66,7 @@ module sl_i2c_target
   // BUS CONDITIONS
   assign start = sda_fall_i && scl_i && !scl_fall_i;
   assign stop = sda_rise_i && scl_i && !scl_fall_i;
-  assign addr_match = state_q.shift[7:1] == {I2cAddrHigh, addr_i};
+  assign addr_match = state_q.shift[7:1] == {ADDR_HIGH, addr_i};
 
   // NEXT STATE
   always_comb begin
