@@ -164,6 +164,7 @@ include dv/fi/fi.mk
 include dv/cov/cov.mk
 include dv/gl/gl.mk
 include syn/pnr/pnr.mk
+include dv/px/px.mk
 
 # PLANTED TEST BUGS
 # The table was drawn once with mutants-draw and is only ever extended.

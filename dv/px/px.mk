@@ -1,0 +1,32 @@
+# SHORELINE-PX
+# The pixel hit buffer builds and tests on its own, from rtl/px/sl_px.f.
+PX_F := rtl/px/sl_px.f
+PX_SIM_F := rtl/macros/px_sim.f
+PX_UNITS := $(notdir $(wildcard dv/px/unit/*))
+
+.PHONY: px-lint px-elab px-unit $(addprefix px-unit-,$(PX_UNITS))
+
+px-lint:
+	$(VERILATOR) --lint-only -Wall -f $(PX_F) -f $(PX_SIM_F) --top-module sl_px_top
+	slang -f $(PX_F) -f $(PX_SIM_F) --top sl_px_top --error-limit 20 -Werror
+	@for f in $$(syn/flist.sh $(PX_F)); do \
+		verible-verilog-format --verify $$f > /dev/null 2>&1 || { echo "not Verible-formatted: $$f"; exit 1; }; \
+	done
+
+px-elab:
+	yosys -q -c syn/px/elab.tcl
+
+# UNIT TESTBENCHES
+# Each testbench lists its RTL in dv/px/unit/<unit>/files.f and prints "<tb>: PASS".
+px-unit: $(addprefix px-unit-,$(PX_UNITS))
+
+$(addprefix px-unit-,$(PX_UNITS)): px-unit-%:
+	@mkdir -p $(BUILD)/px/unit/$*
+	$(VERILATOR) $(VL_UNIT_FLAGS) -f dv/px/unit/$*/files.f --top-module tb_sl_px_$* \
+		-Mdir $(BUILD)/px/unit/$* -o tb > $(BUILD)/px/unit/$*/build.log 2>&1 \
+		|| { tail -40 $(BUILD)/px/unit/$*/build.log; exit 1; }
+	$(BUILD)/px/unit/$*/tb +verilator+rand+reset+2 +verilator+seed+7 | tee $(BUILD)/px/unit/$*/run.log
+	@grep -q "tb_sl_px_$*: PASS" $(BUILD)/px/unit/$*/run.log
+
+-include dv/px/top/top.mk
+-include dv/px/murphi/model.mk
