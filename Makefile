@@ -105,6 +105,11 @@ regs-check:
 encoder-check:
 	python3 dv/py/check_encoder.py --out $(BUILD)/top/cases
 
+# Distance to the floating-point encoder step by step, and a NORM_SCALE sweep (outside CI)
+.PHONY: encoder-budget
+encoder-budget:
+	python3 dv/py/encoder_budget.py
+
 # FORMAL PROOFS
 # One target per proof, so that the proofs can run side by side.
 FORMAL_PROOFS := tmr_reg:sl_tmr_reg.sby strobe:sl_strobe.sby store_grant:sl_store_port.sby:grant \

@@ -176,9 +176,148 @@ rounding from the rest of the arithmetic.
 
 The cases are synthetic showers and noise written by ``dv/py/train.py``.
 They carry the weights of a small autoencoder it trains in NumPy and four
-random weight sets. The shifts of every set are calibrated on 512 crossings
-of its own input kind, as the smallest that clamp no activation and no
-latent on them.
+random weight sets. One calibration rule applies to every set:
+
+- ``NORM_SCALE`` is 8, at which a channel carrying the whole sum reaches
+  full scale, so a feature clamps only where one channel carries more than
+  255/256 of the sum.
+- Each shift is the smallest at which no activation and no latent clamps on
+  512 crossings of the set's own input kind.
+
+Error budget
+~~~~~~~~~~~~
+
+``make encoder-budget`` (outside CI, about 30 s) starts from the
+floating-point encoder and applies the block's quantization one step at a
+time: the features as the block rounds and clamps them, then the rounded
+and clamped activations, then the rounded and clamped latents, which is the
+block's own arithmetic. The floating-point encoder has the same clamps, so
+each step adds only its rounding, and a clamp acts on both sides alike. Two
+probe columns keep one more fraction bit (9 bits at the same scale and
+clamp), first on the activations and then on the features as well. The
+last column counts only codes whose reference is above zero. The table
+gives the share of latent codes within 2 LSB in percent.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - ``k`` / conv / dense shift
+     - Features
+     - Activations
+     - Latents
+     - 9-bit activations
+     - 9-bit both
+     - Nonzero reference
+   * - ``ae_trained``
+     - 8 / 5 / 5
+     - 100.00
+     - 99.90
+     - 99.90
+     - 100.00
+     - 100.00
+     - 99.89
+   * - ``ae_random0``
+     - 8 / 6 / 6
+     - 100.00
+     - 100.00
+     - 100.00
+     - 100.00
+     - 100.00
+     - 100.00
+   * - ``ae_random1``
+     - 8 / 6 / 6
+     - 100.00
+     - 100.00
+     - 100.00
+     - 100.00
+     - 100.00
+     - 100.00
+   * - ``random_showers``
+     - 8 / 5 / 5
+     - 99.11
+     - 96.51
+     - 96.51
+     - 98.85
+     - 100.00
+     - 92.36
+   * - ``narrow_core``
+     - 8 / 4 / 5
+     - 100.00
+     - 99.10
+     - 99.10
+     - 99.93
+     - 100.00
+     - 98.24
+
+In the reference, 0.11% of the nonzero features and 0.11% of the nonzero
+latents of ``random_showers`` lie above their clamp, the latents because its
+512 calibration crossings did not reach the largest latent of its 120 case
+crossings. No other case clamps more than 0.06% of its features, and no
+case clamps an activation. The target also prints the mean number of
+nonzero activations per crossing, the share of reference codes at zero
+and the latent error before rounding.
+
+It then runs the generator again at four values of ``NORM_SCALE``, with
+the shifts calibrated anew for each. Each cell gives three shares in
+percent: latent codes within 2 LSB for the block, the same after the
+feature step alone, and case crossings with a clamped feature.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - ``k = 7``
+     - ``k = 8``
+     - ``k = 9``
+     - ``k = 10``
+   * - ``ae_trained``
+     - 98.96 / 99.71 / 0.0
+     - 99.90 / 100.00 / 1.3
+     - 95.77 / 100.00 / 10.0
+     - 99.98 / 100.00 / 34.0
+   * - ``ae_random0``
+     - 99.88 / 100.00 / 0.0
+     - 100.00 / 100.00 / 0.0
+     - 100.00 / 100.00 / 6.3
+     - 99.98 / 100.00 / 32.7
+   * - ``ae_random1``
+     - 99.73 / 99.94 / 0.0
+     - 100.00 / 100.00 / 1.0
+     - 99.98 / 100.00 / 11.3
+     - 100.00 / 100.00 / 38.3
+   * - ``random_showers``
+     - 91.93 / 93.33 / 0.0
+     - 96.51 / 99.11 / 2.5
+     - 98.23 / 100.00 / 11.7
+     - 100.00 / 100.00 / 37.5
+   * - ``narrow_core``
+     - 98.75 / 99.65 / 0.0
+     - 99.10 / 100.00 / 0.0
+     - 99.79 / 100.00 / 67.8
+     - 100.00 / 100.00 / 85.6
+
+What we read from these runs:
+
+- At 7, where no feature can clamp, the feature rounding alone leaves
+  93.33% of the codes of ``random_showers`` within 2 LSB and the whole
+  block 91.93%. At 8 the case reaches 96.51%. ``narrow_core`` passes at 8
+  with 99.10%, and its 99.79% at 9 comes with a clamped feature on 67.8% of
+  its crossings.
+- A scale above 8 gains accuracy only by clamping the largest feature of
+  many crossings, up to 37.5% of those of ``random_showers`` at 10, and the
+  trained set drops to 95.77% at 9 through its activations. We keep 8.
+- At 8 the miss of ``random_showers`` is the rounding of the 8-bit features
+  (0.89 points) and 8-bit activations (2.60 points). The latent rounding
+  adds nothing, and the few clamps act alike on both sides. With one more bit on both, every code
+  lies within 2 LSB. The full-range random dense weights sum the rounding
+  of about 40 nonzero activations and divide by only 2^5, which leaves an
+  error of 1.35 LSB rms on the nonzero latents (0.58 to 0.95 LSB in the
+  other cases).
+- Between 49% and 57% of the reference codes of the random sets are zero
+  after ReLU and agree trivially (7% of those of the trained set). Over the
+  nonzero ones, ``random_showers`` reaches 92.36% and ``narrow_core``
+  98.24%. The check counts every code, as the requirement's figure does.
 
 Formal proofs
 -------------

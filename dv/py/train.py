@@ -9,6 +9,7 @@ import encoder as enc
 
 RNG_SEED = 20261220
 CALIBRATION_CROSSINGS = 512
+NORM_SCALE = 8   # a channel that carries the whole sum reaches full scale
 
 
 # SYNTHETIC INPUTS
@@ -189,20 +190,21 @@ def calibrate(params, calibration_codes):
     return calibrate_dense(params, calibrate_conv(params, calibration_codes))
 
 
-def quantize(model, calibration_codes):
-    """Integer weights and biases for features scaled by 2^8, shifts calibrated."""
+def quantize(model, norm_scale, calibration_codes):
+    """Integer weights and biases for features scaled by 2^norm_scale, shifts calibrated."""
     p = model.params
+    feature_scale = 2.0**norm_scale
     w1_scale = np.abs(p["w1"]).max() / 31.0
     conv_weight = np.clip(np.round(p["w1"] / w1_scale), -32, 31).astype(np.int64)
     params = {
-        "norm_scale": 8,
+        "norm_scale": norm_scale,
         "conv_weight": conv_weight.reshape(enc.NUM_TILES, enc.NUM_FILTERS, 3, 3),
-        "conv_bias": np.clip(np.round(p["b1"].reshape(-1) * 256.0 / w1_scale), -32768, 32767).astype(np.int64),
+        "conv_bias": np.clip(np.round(p["b1"].reshape(-1) * feature_scale / w1_scale), -32768, 32767).astype(np.int64),
     }
     act = calibrate_conv(params, calibration_codes)
 
     w2_scale = np.abs(p["w2"]).max() / 31.0
-    act_scale = 256.0 / w1_scale / 2.0 ** params["conv_shift"]
+    act_scale = feature_scale / w1_scale / 2.0 ** params["conv_shift"]
     params["dense_weight"] = np.clip(np.round(p["w2"] / w2_scale), -32, 31).astype(np.int64)
     params["dense_bias"] = np.clip(np.round(p["b2"] * act_scale / w2_scale), -32768, 32767).astype(np.int64)
     return calibrate_dense(params, act)
@@ -254,39 +256,55 @@ def write_case(directory, params, codes, latency=12, align=4, orbit_len=64):
     )
 
 
+def make_cases(norm_scale=NORM_SCALE, crossings=300):
+    """Every case from the fixed seed, as name, network, crossings, calibration crossings and placement.
+
+    All sets share norm_scale. The inputs and weights do not depend on it, only the biases of the
+    trained set, the shifts and the anomaly settings.
+    """
+    rng = np.random.default_rng(RNG_SEED)
+    train_codes = codes_for(rng, 4000)
+    calibration = train_codes[:CALIBRATION_CROSSINGS]
+    cases = []
+
+    # Trained set
+    train_features = np.stack([enc.features_float(c, 8) for c in train_codes]) / 256.0
+    model = Autoencoder(rng)
+    loss = model.train(train_features, rng)
+    trained = add_anomaly_settings(quantize(model, norm_scale, calibration), train_codes)
+    cases.append(("ae_trained", trained, codes_for(rng, crossings), calibration, {}))
+
+    # Random sets on the training showers
+    for index in range(2):
+        params = random_params(rng, norm_scale, (32, 32), 2000, 20000, calibration)
+        params = add_anomaly_settings(params, train_codes)
+        cases.append((f"ae_random{index}", params, codes_for(rng, crossings), calibration, {}))
+
+    # Random set on showers kept inside their tiles
+    tile_calibration = tile_shower_codes(rng, CALIBRATION_CROSSINGS)
+    params = random_params(rng, norm_scale, (32, 32), 300, 2000, tile_calibration)
+    codes = tile_shower_codes(rng, 120)
+    cases.append(("random_showers", add_anomaly_settings(params, codes), codes, tile_calibration, {}))
+
+    # Small random weights on narrow cores
+    core_calibration = narrow_core_codes(rng, CALIBRATION_CROSSINGS)
+    params = random_params(rng, norm_scale, (12, 20), 300, 2000, core_calibration)
+    codes = narrow_core_codes(rng, 90)
+    cases.append(("narrow_core", add_anomaly_settings(params, codes), codes, core_calibration,
+                  {"latency": 10, "align": 3}))
+    return loss, cases
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--out", type=pathlib.Path, required=True)
     parser.add_argument("--crossings", type=int, default=300)
     args = parser.parse_args()
 
-    rng = np.random.default_rng(RNG_SEED)
-    train_codes = codes_for(rng, 4000)
-    calibration = train_codes[:CALIBRATION_CROSSINGS]
-
-    # Trained set
-    train_features = np.stack([enc.features_float(c, 8) for c in train_codes]) / 256.0
-    model = Autoencoder(rng)
-    loss = model.train(train_features, rng)
+    loss, cases = make_cases(crossings=args.crossings)
     print(f"training loss {loss:.5f}")
-    trained = add_anomaly_settings(quantize(model, calibration), train_codes)
-    write_case(args.out / "ae_trained", trained, codes_for(rng, args.crossings))
-
-    # Random sets on the training showers
-    for index in range(2):
-        params = random_params(rng, 8, (32, 32), 2000, 20000, calibration)
-        params = add_anomaly_settings(params, train_codes)
-        write_case(args.out / f"ae_random{index}", params, codes_for(rng, args.crossings))
-
-    # Random set on showers kept inside their tiles
-    params = random_params(rng, 7, (32, 32), 300, 2000, tile_shower_codes(rng, CALIBRATION_CROSSINGS))
-    codes = tile_shower_codes(rng, 120)
-    write_case(args.out / "random_showers", add_anomaly_settings(params, codes), codes)
-
-    # Small random weights on narrow cores
-    params = random_params(rng, 9, (12, 20), 300, 2000, narrow_core_codes(rng, CALIBRATION_CROSSINGS))
-    codes = narrow_core_codes(rng, 90)
-    write_case(args.out / "narrow_core", add_anomaly_settings(params, codes), codes, latency=10, align=3)
+    for name, params, codes, _, placement in cases:
+        write_case(args.out / name, params, codes, **placement)
 
 
 if __name__ == "__main__":

@@ -105,8 +105,8 @@ each one is named with it.
 | Feature before rounding against `x_c * 2^k / S`, every code, scale and mantissa | within 0.0694 LSB; features within 0.5643 LSB | 0.08 LSB, 0.58 LSB | `unit-norm` |
 | Latent codes against the reference model | bit-exact in every compared frame of 5 encoder cases on three seeds | bit-exact | `top-test` |
 | Convolution, dense and latent values against onnxruntime | 0 mismatches in 1,110 frames | all match | `encoder-check` |
-| Latent codes within 2 LSB of the floating-point network on the block's 8-bit features | 99.84% to 100% per case | 99% | `encoder-check` |
-| Latent codes within 2 LSB of a floating-point encoder fed with channel values | 99.79% to 100% in four cases, 91.93% in `random_showers` | 99% | `encoder-check` (missed in one case, see known issues) |
+| Latent codes within 2 LSB of the floating-point network on the block's 8-bit features | 99.43% to 100% per case | 99% | `encoder-check` |
+| Latent codes within 2 LSB of a floating-point encoder fed with channel values | 99.10% to 100% in four cases, 96.51% in `random_showers` | 99% | `encoder-check` (missed in one case, see known issues), steps in `encoder-budget` |
 | Worst setup slack, ASAP7 slow corner, synthesized netlist | +665 ps at 2,270 ps | positive | `synth` |
 | Worst hold slack, same netlist | -19 ps, only at flops fed straight from input pins | positive | `synth` |
 | Standard-cell area after synthesis | 46,049 µm², 293,931 cells | | `synth` |
@@ -168,15 +168,18 @@ and the repair-bank fix, which add a few triplicated flops to `sl_timing`,
 Each line is a check that is unmet, a weakness found by a test, a probe or
 by reasoning, or a part not yet built.
 
-- In the `random_showers` case only 91.93% of latent codes fall within
+- In the `random_showers` case only 96.51% of latent codes fall within
   2 LSB of the floating-point encoder fed with channel values, against 99%
   (`encoder-check`, listed in `dv/known_failures.tsv` so that it is reported
-  without failing CI). Its full-range random weights on showers spread over
-  three tiles turn the rounding of small 8-bit features (13 to 50) into
-  several activation LSB. With a scale of 8 or 9 instead of 7 the figure was
-  96.5% and 98.2% in trial runs that are not committed. The other four cases
-  reach 99.79% to 100%, and against the float network fed with the block's
-  own features every case is at 99.84% or more.
+  without failing CI). Every case runs at `NORM_SCALE` 8 (at 7 this case
+  reaches 91.93%). `encoder-budget` applies the block's steps one
+  at a time: rounding the 8-bit features leaves 99.11%, rounding the 8-bit
+  activations 96.51%, and the latent rounding and the clamps change
+  nothing. With one more bit on features and activations every code is
+  within 2 LSB, so the miss comes from the widths that the requirements fix.
+  Scales of 9 and 10 reach 98.23% and 100% only by clamping a feature on
+  11.7% and 37.5% of the crossings. The other four cases reach 99.10%
+  (`narrow_core`) to 100%.
 - Place and route is signed off for `sl_timing` (released RTL) and
   `sl_weight_store` (RTL before the repair-bank fix, which adds one
   triplicated flop and a bank select on the repair address). The other five
