@@ -100,7 +100,7 @@ Reset
 
 While ``rst_n`` is low every control register is held at its reset value,
 ``out_strobe``, ``busy``, ``hit_ready`` and ``sda_oe`` are low,
-``out_data`` and ``ts`` are zero and no I2C byte is acknowledged. The
+``out_data`` is zero, ``ts`` is 511 and no I2C byte is acknowledged. The
 release of ``rst_n`` passes through three reset synchronizers, one for each
 copy of the triplicated state, and takes effect two or three cycles after
 the rising edge. Memories and buffers are not reset. Every pointer that
@@ -109,7 +109,9 @@ addresses them is, so nothing written before the reset is ever read.
 A reset asserted while events flow takes effect at once, at any slot phase,
 and the block then starts exactly as after power-up. Records, queued events
 and words that have not left are lost, and the shadow registers are back
-at their reset values.
+at their reset values. The pixel matrix must be reset with the block,
+because a hit latched before the reset carries a timestamp that the block
+cannot tell from a new one.
 
 No port accepts a transfer while the logic behind it is in reset.
 ``hit_ready`` is low, and fast commands, ``bx_marker`` and I2C transfers are
@@ -131,10 +133,12 @@ another ``bx_marker`` cycle by exactly 8 cycles. Both markers must come
 after the internal reset release. In the first slot the crossing sequence
 number, the BX counter, the orbit counter and the event counter are zero,
 and the buffer starts filling (the start crossing ``s`` is 0).
+``STATUS.RUNNING`` is set from the first slot on.
 
 From then on the slot counts by itself. A later marker outside cycle 0 is
 counted as a phase error and otherwise ignored. Until the first slot,
-``hit_ready`` and ``out_strobe`` stay low and ``ts`` is zero.
+``hit_ready`` and ``out_strobe`` stay low and ``ts`` holds 511, so a hit
+latched before the first slot is late in every crossing.
 
 Crossing numbers
 ~~~~~~~~~~~~~~~~
@@ -192,9 +196,14 @@ crossing ``k + 1``.
      - none (``0x2D`` LINK_RESET of the autoencoder table is reserved
        here)
 
-The BX counter runs from 0 to ``N - 1`` and wraps to 0, which also advances
-the orbit counter. ``N`` is at most 4,095, so BX labels end at 4,094 and
-4,095 is free as a reserved label. The orbit counter is 24 bits and wraps.
+The BX counter runs from 0 to ``N - 1``. A crossing with BX ``N - 1`` or
+above is followed by BX 0, so a smaller ``N`` applied at a RESYNC takes
+effect without reaching the reserved label. ``N`` is at most 4,095, so BX
+labels end at 4,094 and 4,095 is free as a reserved label. The orbit
+counter (24 bits, wrapping) advances once in every crossing with BX 0 that
+follows a crossing with another BX, whether by wrap or by ORBIT_START. A
+COUNTER_RESET takes precedence, so the orbit counter is zero in crossing
+``k + 1`` even if that crossing begins an orbit.
 
 Hit records
 -----------
@@ -229,16 +238,19 @@ configuration:
 #. Late: ``a > D`` or ``a > since(c)``. Dropped and counted as late. A
    record from the future reads as very old and is late too.
 #. Out of order: the group's last accepted timestamp ``u`` is still open
-   (its age ``c - u`` is at most ``D`` and at most ``since(c)``) and the
-   record is older than ``u`` (``a > c - u``). Dropped and counted as out
-   of order. Once ``u`` is closed, any record with ``a <= D`` is in order.
+   and the record is older than ``u`` (``a > c - u``). Dropped and counted
+   as out of order. ``u`` is open from the acceptance of its record until
+   crossing ``u`` is closed (see Closing), and no ``u`` is open after reset
+   or RESYNC. Once ``u`` is closed, any record with ``a <= D`` is in order,
+   however long the group was quiet.
 #. Full: the group's memory already holds 512 records that are not yet
    freed. Dropped, counted as full, and crossing ``ts`` of the group is
    marked lost.
 #. Otherwise the record is accepted, and it becomes ``u``.
 
 A record equal in timestamp to ``u`` is in order. Every accepted record is
-kept until every event that holds it has been sent. Each group's records
+written to the memory and kept until every event that holds it has been
+sent. The count and lost mark of every crossing start at zero at ``s``. Each group's records
 are kept in arrival order, which, by the rules above, is timestamp order.
 
 Flow control
@@ -247,10 +259,10 @@ Flow control
 Each lane has an input FIFO of 8 records and writes 4 records per crossing
 into its memory. ``hit_ready[g]`` is high while the lane can take a record,
 which is always the case while the lane has space for it in its FIFO.
-Dropped records take no FIFO space. A drain that offers at most one record
-per cycle and at most 4 accepted records per crossing on average is never
-held for more than 8 cycles. The memory is never the cause of backpressure:
-a full memory drops records instead.
+Dropped records take no FIFO space. A drain that offers at most 4 records
+in every crossing never sees ``hit_ready`` low while the slot runs. The
+memory is never the cause of backpressure: a full memory drops records
+instead.
 
 Closing
 ~~~~~~~
@@ -275,12 +287,16 @@ captured in crossing ``k + 1`` and holds:
 - every accepted record of a group in the mask whose timestamp lies in the
   window, once, in group order and then in arrival order;
 - the BX label that crossing ``t`` had;
-- ``HITS_LOST`` if crossing ``t`` to ``t + W - 1`` is marked lost in any
-  group;
+- ``HITS_LOST`` if a crossing of the window at or after ``s`` is marked
+  lost in any group;
 - ``NO_DATA`` if the window began before the start (``t`` before ``s``,
   that is ``since(k) < L``). Such an event holds the records of the window
   from ``s`` on, and its BX label is 4,095 if crossing ``t`` is before
   ``s``.
+
+A double error in the table row of crossing ``t - 1`` or of any crossing of
+the window gives an event without hits, with ``MEM_ERROR`` set and, if the
+row of ``t`` is among them, BX label 4,095.
 
 The rule ``L >= D + W + 3`` guarantees that every crossing of the window
 has been closed when the event is captured.
@@ -288,18 +304,21 @@ has been closed when the event is captured.
 Queue, skipped triggers and busy
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Captured events wait in a queue of 32 entries. ``busy`` is high while the
-queue holds at least ``BUSY_LEVEL`` entries, counting the event being
-sent. It changes in cycle 0 or later of the crossing after the queue
-changed.
+Captured events wait in a queue of 32 entries. An entry counts in the
+queue from the end of the crossing in which it enters until the strobe
+that carries its last trailer. The count taken in cycle 0, after that
+cycle's strobe, decides the crossing: ``busy`` is high from cycle 2 of the
+crossing to cycle 1 of the next while that count is at least
+``BUSY_LEVEL``, and ``QUEUE_LEVEL`` reads it.
 
-A trigger that finds the queue full, or finds older skipped triggers still
-waiting, is skipped. Its event number is used all the same. Consecutive
+A trigger captured in a crossing whose count is 32, or that finds older
+skipped triggers still waiting, is skipped. Its event number is used all the same. Consecutive
 skipped triggers form a run (first event number, count). Up to four runs
 wait in a skip FIFO. A COUNTER_RESET closes the current run, so a run never
 spans a counter reset, and a run also closes when it reaches 65,535
-triggers. In every crossing in which the queue has room, the oldest run
-enters the queue as one entry, before the crossing's own trigger. The
+triggers. In every crossing whose count is below 32, the oldest run enters the
+queue as one entry, and the crossing's trigger is then captured only if
+the count plus that entry is still below 32 and no other run waits. The
 readout sends it as one empty event per skipped trigger, with numbers
 ``first`` to ``first + count - 1``, BX label 4,095 and ``SKIPPED`` set.
 Every trigger therefore produces exactly one event, in order, and event
@@ -313,11 +332,10 @@ Readout
 ~~~~~~~
 
 The readout takes the queue entries in order. For an event it sends a
-header, one hit word per record of groups 0 to 7, and a trailer. It stops
-sending hits after ``SIZE_LIMIT`` hit words and sets ``TRUNCATED`` if any
-record was left out. A record that cannot be corrected (a double error in
-the hit memory) is not sent, and the event gets ``MEM_ERROR``. A table row
-of the window lost to a double error gives an event without hits and with
+header, one hit word per record of groups 0 to 7, and a trailer. It reads at
+most ``SIZE_LIMIT`` records of the event and sets ``TRUNCATED`` if any
+record was not read. A record that cannot be corrected (a double error in
+the hit memory) counts as read but is not sent, and the event gets
 ``MEM_ERROR``.
 
 Output
@@ -328,11 +346,12 @@ slot on, ``out_strobe`` is high and ``out_data`` carries the next four
 words of the FIFO on links 0 to 3, in order. A link without a word carries
 the IDLE word. ``out_data`` holds its value until the next strobe.
 
-- While events wait, the readout keeps up with the links, so no word of an
-  event is preceded by an IDLE word on a later link or crossing while the
-  readout has words of that event or a later one left.
 - With the queue and the output FIFO empty, the header of a trigger
   decoded in crossing ``k`` leaves in crossing ``k + 3`` at the latest.
+- While events wait, the readout keeps up with the links. No link carries
+  an IDLE word in crossing ``x`` while an event captured in crossing
+  ``x - 3`` or earlier still has words to send, except one IDLE word for
+  each record of such an event dropped for a double error.
 
 Event format
 ~~~~~~~~~~~~
@@ -366,7 +385,10 @@ set.
 
 The CRC covers the header and the hit words of the event in order. It uses
 the polynomial ``x^8 + x^4 + x^3 + x^2 + 1`` (0x1D), a zero initial value
-and no final inversion. Each word is shifted in from bit 31 down to bit 0.
+and no final inversion. Each word is shifted in from bit 31 down to bit 0,
+and the register's bit 7 is the trailer's bit 7. This is the CRC-8/GSM-A of
+the usual catalogues, whose check value over the ASCII string
+``123456789`` is 0x37. A header ``0x4000_0FFF`` alone gives 0xF3.
 
 RESYNC
 ~~~~~~
@@ -378,8 +400,11 @@ A RESYNC decoded in crossing ``r`` restarts the buffer at crossing
   set, carries the hit count and CRC of the words sent, and keeps its other
   flags. An event whose header has not yet been written is dropped with the
   queue. Words already in the output FIFO are sent.
-- Queued entries and skip runs are dropped and counted, and so are the
-  records held in the lane FIFOs and memories.
+- Queued entries and skip runs are dropped, and so are the records held in
+  the lane FIFOs and memories. Counter 43 adds, over the groups, the
+  records between the free pointer and the reservation pointer. Counter 44
+  adds the queue entries whose header had not been written and the skip
+  runs still waiting.
 - The event counter restarts at 0, and the shadow configuration is applied
   if it passes the checks below.
 - BX, orbit and crossing counters are unchanged.
@@ -572,12 +597,13 @@ RESYNC.
    * - 27
      - Triggers lost to a fifth skip run
    * - 28
-     - Hit-memory single errors corrected
+     - Single errors corrected in records read from the hit memory
    * - 29
      - Hit-memory double errors
    * - 30
-     - Single errors corrected in the other buffers (lane FIFOs and count
-       arrays, BX table, label history, trigger queue, output FIFO)
+     - Single errors corrected in the other buffers (record checks at the
+       port, count arrays, BX table, label history, trigger queue, output
+       FIFO)
    * - 31
      - Double errors in the other buffers
    * - 32 to 37
@@ -614,17 +640,21 @@ Errors
      - BX resynchronised, counted
    * - ``bx_marker`` off cycle 0
      - Counted, slot unchanged
-   * - Single error in a record, on its way or in the hit memory
-     - Corrected and counted, the record is sent intact
-   * - Double error in a hit-memory record
-     - Record not sent, event flagged ``MEM_ERROR``, counted
-   * - Single error in a lane FIFO, count array, BX table row, label
-       history, queue entry or output FIFO word
-     - Corrected and counted
-   * - Double error in a lane FIFO record
-     - Record dropped, counted with the buffer double errors
-   * - Double error in a BX table row of a window
-     - Event without hits, ``MEM_ERROR``, counted
+   * - Single error in a record in the lane FIFO or the hit memory
+     - Corrected when read, counted (28), the record is sent intact
+   * - Double error in a record in the lane FIFO or the hit memory
+     - Record not sent, event flagged ``MEM_ERROR``, counted (29)
+   * - Single error in a record at the port check
+     - Checked on the corrected record, counted (30)
+   * - Double error in a record at the port check
+     - Record dropped before it gets an address, counted (31)
+   * - Single error in a count array, BX table row, label history, queue
+       entry or output FIFO word
+     - Corrected and counted (30)
+   * - Double error in a BX table row of a window or of ``t - 1``
+     - Event without hits, ``MEM_ERROR``, counted (31)
+   * - Double error in the BX table row read for the free pointer
+     - Free pointer unchanged in that crossing, counted (31)
    * - Double error in another buffer
      - Counted. The affected event may be wrong.
    * - Trigger queue full
@@ -647,8 +677,8 @@ Meeting requests
    * - A skip run and the crossing's trigger for the last queue entry
      - The run enters the queue and the trigger is skipped.
    * - COUNTER_RESET while a skip run is open
-     - The run is closed. The next skipped trigger starts a new run,
-       numbered from 0.
+     - The run is closed. The next trigger gets number 0, whether it is
+       skipped or captured.
    * - RESYNC while a trigger of the previous crossing is being captured
      - The captured event is dropped with the queue.
    * - Shadow write in the crossing of a RESYNC
@@ -664,6 +694,10 @@ Meeting requests
      - A record is accepted if the space was freed in an earlier cycle.
        Which cycle frees the space is not specified, so a test may only
        check that every dropped record was counted and marked lost.
+   * - RESYNC while the readout is between events
+     - Counters 43 and 44 depend on how far the readout had got, so a test
+       checks them against the records and entries that could have been
+       waiting.
    * - ``CLEAR_COUNTERS`` and an event in the same cycle
      - The counter reads zero afterwards.
    * - Reading a counter's low byte in the cycle of an event

@@ -41,9 +41,28 @@ The free pointer is the start of the queue head (the event being sent or
 the next one), or with an empty queue the end pointer of row ``c - L - 2``
 (the start of a trigger decoded in crossing ``c - 1`` and captured in
 ``c``). Until that row has been written since the start it keeps its start
-value. A skip entry carries, as its start, the free value of an empty queue
-in the crossing it entered the queue, so the head's start never moves
+value, and a double error in that row leaves it unchanged. A skip entry
+holds no records, so while one is the head the free pointer follows the
+entry behind it, or row ``c - L - 2`` if there is none. Otherwise a long
+run of skipped triggers would hold records that no event needs and fill
+the memory. A skip entry carries, as its start, the free value of an empty
+queue in the crossing it entered the queue, so the pointer never moves
 backwards.
+
+The count array of each lane is cleared at reset and at RESYNC, because
+the closing read reaches an entry only 32 crossings after the start. The
+lane decodes a record once, at the port check, to apply the acceptance
+rules to the corrected fields. It carries the code as received into the
+FIFO and the memory, so errors on the way are corrected and counted when
+the readout reads the record.
+
+The queue count that decides skips and ``busy`` is not the occupancy of
+the queue memory. An entry leaves the memory when its trailer enters the
+output FIFO (``pop``), which frees its records, but it leaves the count
+only when its last trailer leaves on the links. The readout marks the last
+trailer of each entry in the output FIFO and reports at each strobe how
+many such trailers it sent (``retire``), so the count follows what the
+ports show.
 
 Slot schedule
 -------------
@@ -165,6 +184,11 @@ in the receiver. Types are those of ``sl_px_pkg``.
      - 3
      - One-cycle pulse once the head's trailer is in the output FIFO. The
        head is not valid in the next cycle.
+   * - ``retire`` (2 bits)
+     - readout
+     - trigger
+     - 3
+     - Entries whose last trailer left at this strobe (0 to 2), cycle 0.
    * - ``evt`` (``sl_px_evt_t``)
      - every unit
      - slow control
