@@ -20,114 +20,114 @@ set port_budget {
   {sl_timing        fcmd_i          in   681    0  "pin fcmd, 30% of the period"}
   {sl_timing        pointuse_done_i in   135   56  "sl_frame_builder.pointuse_done_o"}
   {sl_timing        rst_ni          in   108   44  "sl_rst_gen.rst_no"}
-  {sl_timing        store_sts_i     in   165   55  "sl_weight_store.store_sts_o"}
-  {sl_timing        tcfg_shadow_i   in   193   62  "sl_slow_ctrl.tcfg_shadow_o"}
-  {sl_timing        bx_o            out  361    0  "sl_slow_ctrl.bx_i"}
+  {sl_timing        store_sts_i     in   164   55  "sl_weight_store.store_sts_o"}
+  {sl_timing        tcfg_shadow_i   in   178   62  "sl_slow_ctrl.tcfg_shadow_o"}
+  {sl_timing        bx_o            out  367    0  "sl_slow_ctrl.bx_i"}
   {sl_timing        cfg_switch_o    out  119  -12  "sl_unpack_norm.cfg_switch_i sl_mac_array.cfg_switch_i sl_frame_builder.cfg_switch_i"}
   {sl_timing        commit_err_o    out   63    0  "sl_slow_ctrl.commit_err_i"}
-  {sl_timing        commit_o        out  352    0  "sl_slow_ctrl.commit_i"}
-  {sl_timing        evt_o           out  477    0  "sl_slow_ctrl.evt_i"}
+  {sl_timing        commit_o        out  335    0  "sl_slow_ctrl.commit_i"}
+  {sl_timing        evt_o           out  465    0  "sl_slow_ctrl.evt_i"}
   {sl_timing        link_reset_o    out  214    0  "sl_link_align.link_reset_i"}
-  {sl_timing        loaded_o        out  263    0  "sl_slow_ctrl.loaded_i"}
-  {sl_timing        orbit_o         out  392    0  "sl_slow_ctrl.orbit_i"}
+  {sl_timing        loaded_o        out  298    0  "sl_slow_ctrl.loaded_i"}
+  {sl_timing        orbit_o         out  365    0  "sl_slow_ctrl.orbit_i"}
   {sl_timing        out_seq_o       out  852    0  "sl_frame_builder.out_seq_i"}
   {sl_timing        out_warm_o      out  343    0  "sl_frame_builder.out_warm_i"}
   {sl_timing        out_xrec_o      out   43    0  "sl_frame_builder.out_xrec_i"}
-  {sl_timing        pending_o       out  402    0  "sl_slow_ctrl.pending_i"}
+  {sl_timing        pending_o       out  436    0  "sl_slow_ctrl.pending_i"}
   {sl_timing        rd_seq_o        out  557    0  "sl_link_align.rd_seq_i"}
   {sl_timing        rd_xrec_o       out   66    0  "sl_link_align.rd_xrec_i"}
-  {sl_timing        running_o       out  258    0  "sl_slow_ctrl.running_i"}
-  {sl_timing        set_id_o        out  264    0  "sl_slow_ctrl.set_id_i"}
+  {sl_timing        running_o       out  288    0  "sl_slow_ctrl.running_i"}
+  {sl_timing        set_id_o        out  287    0  "sl_slow_ctrl.set_id_i"}
   {sl_timing        slot_o          out  108    0  "sl_mac_array.slot_i"}
-  {sl_timing        store_cmd_o     out  670    0  "sl_weight_store.store_cmd_i"}
+  {sl_timing        store_cmd_o     out  748    0  "sl_weight_store.store_cmd_i"}
   {sl_timing        sync_hist_o     out  696    0  "sl_link_align.sync_hist_i"}
   {sl_timing        tcfg_o          out  568    0  "sl_link_align.tcfg_i sl_frame_builder.tcfg_i sl_slow_ctrl.tcfg_i"}
-  {sl_timing        tick_o          out 1141   -1  "sl_link_align.tick_i sl_unpack_norm.tick_i sl_mac_array.tick_i sl_weight_store.tick_i sl_frame_builder.tick_i"}
+  {sl_timing        tick_o          out 1155   -1  "sl_link_align.tick_i sl_unpack_norm.tick_i sl_mac_array.tick_i sl_weight_store.tick_i sl_frame_builder.tick_i"}
   {sl_timing        wr_seq_o        out  552    0  "sl_frame_builder.wr_seq_i"}
-  {sl_link_align    lane_enable_i   in   208   76  "sl_slow_ctrl.lane_enable_o"}
-  {sl_link_align    lane_realign_i  in   189   75  "sl_slow_ctrl.lane_realign_o"}
+  {sl_link_align    lane_enable_i   in   200   73  "sl_slow_ctrl.lane_enable_o"}
+  {sl_link_align    lane_realign_i  in   188   74  "sl_slow_ctrl.lane_realign_o"}
   {sl_link_align    link_data_i     in   681    0  "pin link_data, 30% of the period"}
   {sl_link_align    link_reset_i    in   135   56  "sl_timing.link_reset_o"}
   {sl_link_align    link_valid_i    in   681    0  "pin link_valid, 30% of the period"}
-  {sl_link_align    rd_seq_i        in   419   60  "sl_timing.rd_seq_o"}
-  {sl_link_align    rd_xrec_i       in   651   66  "sl_timing.rd_xrec_o"}
+  {sl_link_align    rd_seq_i        in   412   60  "sl_timing.rd_seq_o"}
+  {sl_link_align    rd_xrec_i       in   686   66  "sl_timing.rd_xrec_o"}
   {sl_link_align    rst_ni          in   108   44  "sl_rst_gen.rst_no"}
   {sl_link_align    rst_vote_ni     in   142   59  "sl_rst_gen.rst_vote_no"}
-  {sl_link_align    sync_hist_i     in   154   58  "sl_timing.sync_hist_o"}
-  {sl_link_align    tcfg_i          in   193   60  "sl_timing.tcfg_o"}
-  {sl_link_align    tick_i          in   213   58  "sl_timing.tick_o"}
+  {sl_link_align    sync_hist_i     in   154   57  "sl_timing.sync_hist_o"}
+  {sl_link_align    tcfg_i          in   188   60  "sl_timing.tcfg_o"}
+  {sl_link_align    tick_i          in   210   59  "sl_timing.tick_o"}
   {sl_link_align    aligned_o       out  710    0  "sl_unpack_norm.aligned_i"}
-  {sl_link_align    evt_o           out  477    0  "sl_slow_ctrl.evt_i"}
-  {sl_link_align    lane_status_o   out  435    0  "sl_slow_ctrl.lane_status_i"}
+  {sl_link_align    evt_o           out  465    0  "sl_slow_ctrl.evt_i"}
+  {sl_link_align    lane_status_o   out  381    0  "sl_slow_ctrl.lane_status_i"}
   {sl_unpack_norm   aligned_i       in   100   43  "sl_link_align.aligned_o"}
-  {sl_unpack_norm   cfg_switch_i    in   143   57  "sl_timing.cfg_switch_o"}
-  {sl_unpack_norm   fcfg_i          in   190   63  "sl_slow_ctrl.fcfg_o"}
+  {sl_unpack_norm   cfg_switch_i    in   140   55  "sl_timing.cfg_switch_o"}
+  {sl_unpack_norm   fcfg_i          in   198   62  "sl_slow_ctrl.fcfg_o"}
   {sl_unpack_norm   rst_ni          in   108   44  "sl_rst_gen.rst_no"}
-  {sl_unpack_norm   tick_i          in   213   58  "sl_timing.tick_o"}
-  {sl_unpack_norm   evt_o           out  477    0  "sl_slow_ctrl.evt_i"}
+  {sl_unpack_norm   tick_i          in   210   59  "sl_timing.tick_o"}
+  {sl_unpack_norm   evt_o           out  465    0  "sl_slow_ctrl.evt_i"}
   {sl_unpack_norm   features_o      out  226    0  "sl_mac_array.features_i"}
-  {sl_mac_array     cfg_switch_i    in   143   57  "sl_timing.cfg_switch_o"}
-  {sl_mac_array     fcfg_i          in   190   63  "sl_slow_ctrl.fcfg_o"}
+  {sl_mac_array     cfg_switch_i    in   140   55  "sl_timing.cfg_switch_o"}
+  {sl_mac_array     fcfg_i          in   198   62  "sl_slow_ctrl.fcfg_o"}
   {sl_mac_array     features_i      in   100   43  "sl_unpack_norm.features_o"}
   {sl_mac_array     rst_ni          in   108   44  "sl_rst_gen.rst_no"}
   {sl_mac_array     rst_vote_ni     in   142   59  "sl_rst_gen.rst_vote_no"}
-  {sl_mac_array     slot_i          in   151   61  "sl_timing.slot_o"}
-  {sl_mac_array     tick_i          in   213   58  "sl_timing.tick_o"}
+  {sl_mac_array     slot_i          in   151   60  "sl_timing.slot_o"}
+  {sl_mac_array     tick_i          in   210   59  "sl_timing.tick_o"}
   {sl_mac_array     wbus_i          in   144   43  "sl_weight_store.wbus_o"}
   {sl_mac_array     acc_o           out  887  -18  "sl_frame_builder.acc_i"}
-  {sl_mac_array     evt_o           out  477    0  "sl_slow_ctrl.evt_i"}
+  {sl_mac_array     evt_o           out  465    0  "sl_slow_ctrl.evt_i"}
   {sl_mac_array     repair_o        out  132  -18  "sl_weight_store.repair_i"}
   {sl_weight_store  repair_i        in    90   38  "sl_mac_array.repair_o"}
   {sl_weight_store  rst_ni          in   108   44  "sl_rst_gen.rst_no"}
   {sl_weight_store  rst_vote_ni     in   142   59  "sl_rst_gen.rst_vote_no"}
-  {sl_weight_store  store_cmd_i     in   143   56  "sl_timing.store_cmd_o"}
-  {sl_weight_store  tick_i          in   213   58  "sl_timing.tick_o"}
-  {sl_weight_store  wreq_i          in   234   72  "sl_slow_ctrl.wreq_o"}
-  {sl_weight_store  evt_o           out  477    0  "sl_slow_ctrl.evt_i"}
-  {sl_weight_store  store_sts_o     out  447    0  "sl_timing.store_sts_i sl_slow_ctrl.store_sts_i"}
+  {sl_weight_store  store_cmd_i     in   144   55  "sl_timing.store_cmd_o"}
+  {sl_weight_store  tick_i          in   210   59  "sl_timing.tick_o"}
+  {sl_weight_store  wreq_i          in   218   73  "sl_slow_ctrl.wreq_o"}
+  {sl_weight_store  evt_o           out  465    0  "sl_slow_ctrl.evt_i"}
+  {sl_weight_store  store_sts_o     out  386    0  "sl_timing.store_sts_i sl_slow_ctrl.store_sts_i"}
   {sl_weight_store  wbus_o          out  566    0  "sl_mac_array.wbus_i"}
-  {sl_weight_store  wrsp_o          out  339    0  "sl_slow_ctrl.wrsp_i"}
+  {sl_weight_store  wrsp_o          out  372    0  "sl_slow_ctrl.wrsp_i"}
   {sl_frame_builder acc_i           in   100   43  "sl_mac_array.acc_o"}
-  {sl_frame_builder cfg_switch_i    in   143   57  "sl_timing.cfg_switch_o"}
-  {sl_frame_builder fcfg_i          in   190   63  "sl_slow_ctrl.fcfg_o"}
-  {sl_frame_builder out_seq_i       in   502   63  "sl_timing.out_seq_o"}
-  {sl_frame_builder out_warm_i      in   102   42  "sl_timing.out_warm_o"}
-  {sl_frame_builder out_xrec_i      in   717   57  "sl_timing.out_xrec_o"}
+  {sl_frame_builder cfg_switch_i    in   140   55  "sl_timing.cfg_switch_o"}
+  {sl_frame_builder fcfg_i          in   198   62  "sl_slow_ctrl.fcfg_o"}
+  {sl_frame_builder out_seq_i       in   484   63  "sl_timing.out_seq_o"}
+  {sl_frame_builder out_warm_i      in   103   42  "sl_timing.out_warm_o"}
+  {sl_frame_builder out_xrec_i      in   697   57  "sl_timing.out_xrec_o"}
   {sl_frame_builder rst_ni          in   108   44  "sl_rst_gen.rst_no"}
   {sl_frame_builder rst_vote_ni     in   142   59  "sl_rst_gen.rst_vote_no"}
-  {sl_frame_builder tcfg_i          in   193   60  "sl_timing.tcfg_o"}
-  {sl_frame_builder tick_i          in   213   58  "sl_timing.tick_o"}
-  {sl_frame_builder wr_seq_i        in   151   58  "sl_timing.wr_seq_o"}
-  {sl_frame_builder evt_o           out  477    0  "sl_slow_ctrl.evt_i"}
+  {sl_frame_builder tcfg_i          in   188   60  "sl_timing.tcfg_o"}
+  {sl_frame_builder tick_i          in   210   59  "sl_timing.tick_o"}
+  {sl_frame_builder wr_seq_i        in   151   60  "sl_timing.wr_seq_o"}
+  {sl_frame_builder evt_o           out  465    0  "sl_slow_ctrl.evt_i"}
   {sl_frame_builder out_data_o      out  681    0  "pin out_data, 30% of the period"}
   {sl_frame_builder out_strobe_o    out  681    0  "pin out_strobe, 30% of the period"}
-  {sl_frame_builder pointuse_done_o out  232    0  "sl_timing.pointuse_done_i"}
-  {sl_slow_ctrl     bx_i            in   359  122  "sl_timing.bx_o"}
-  {sl_slow_ctrl     commit_err_i    in   157   60  "sl_timing.commit_err_o"}
-  {sl_slow_ctrl     commit_i        in   293   98  "sl_timing.commit_o"}
+  {sl_frame_builder pointuse_done_o out  218    0  "sl_timing.pointuse_done_i"}
+  {sl_slow_ctrl     bx_i            in   393  128  "sl_timing.bx_o"}
+  {sl_slow_ctrl     commit_err_i    in   164   60  "sl_timing.commit_err_o"}
+  {sl_slow_ctrl     commit_i        in   303   83  "sl_timing.commit_o"}
   {sl_slow_ctrl     evt_i           in   386   38  "evt_o of every unit through the OR in sl_top (+100)"}
   {sl_slow_ctrl     i2c_addr_i      in   681    0  "pin i2c_addr, 30% of the period"}
   {sl_slow_ctrl     lane_status_i   in   481   72  "sl_link_align.lane_status_o"}
-  {sl_slow_ctrl     loaded_i        in   168   67  "sl_timing.loaded_o"}
-  {sl_slow_ctrl     orbit_i         in   214   75  "sl_timing.orbit_o"}
-  {sl_slow_ctrl     pending_i       in   157   62  "sl_timing.pending_o"}
+  {sl_slow_ctrl     loaded_i        in   173   67  "sl_timing.loaded_o"}
+  {sl_slow_ctrl     orbit_i         in   211   77  "sl_timing.orbit_o"}
+  {sl_slow_ctrl     pending_i       in   158   61  "sl_timing.pending_o"}
   {sl_slow_ctrl     rst_ni          in   108   44  "sl_rst_gen.rst_no"}
   {sl_slow_ctrl     rst_vote_ni     in   142   59  "sl_rst_gen.rst_vote_no"}
-  {sl_slow_ctrl     running_i       in   380  145  "sl_timing.running_o"}
+  {sl_slow_ctrl     running_i       in   344  134  "sl_timing.running_o"}
   {sl_slow_ctrl     scl_i           in   681    0  "pin scl_i, 30% of the period"}
   {sl_slow_ctrl     sda_i           in   681    0  "pin sda_i, 30% of the period"}
-  {sl_slow_ctrl     set_id_i        in   173   68  "sl_timing.set_id_o"}
-  {sl_slow_ctrl     store_sts_i     in   165   55  "sl_weight_store.store_sts_o"}
-  {sl_slow_ctrl     tcfg_i          in   193   60  "sl_timing.tcfg_o"}
-  {sl_slow_ctrl     wrsp_i          in   321   52  "sl_weight_store.wrsp_o"}
-  {sl_slow_ctrl     commit_req_o    out  206    0  "sl_timing.commit_req_i"}
-  {sl_slow_ctrl     evt_o           out  477    0  "sl_slow_ctrl.evt_i"}
+  {sl_slow_ctrl     set_id_i        in   156   65  "sl_timing.set_id_o"}
+  {sl_slow_ctrl     store_sts_i     in   164   55  "sl_weight_store.store_sts_o"}
+  {sl_slow_ctrl     tcfg_i          in   188   60  "sl_timing.tcfg_o"}
+  {sl_slow_ctrl     wrsp_i          in   288   52  "sl_weight_store.wrsp_o"}
+  {sl_slow_ctrl     commit_req_o    out  228    0  "sl_timing.commit_req_i"}
+  {sl_slow_ctrl     evt_o           out  465    0  "sl_slow_ctrl.evt_i"}
   {sl_slow_ctrl     fcfg_o          out   91    0  "sl_unpack_norm.fcfg_i sl_mac_array.fcfg_i sl_frame_builder.fcfg_i"}
   {sl_slow_ctrl     lane_enable_o   out  248  -18  "sl_link_align.lane_enable_i"}
   {sl_slow_ctrl     lane_realign_o  out  269    0  "sl_link_align.lane_realign_i"}
   {sl_slow_ctrl     sda_oe_o        out  681    0  "pin sda_oe, 30% of the period"}
-  {sl_slow_ctrl     tcfg_shadow_o   out   69    0  "sl_timing.tcfg_shadow_i"}
-  {sl_slow_ctrl     wreq_o          out  596    0  "sl_weight_store.wreq_i"}
+  {sl_slow_ctrl     tcfg_shadow_o   out   99    0  "sl_timing.tcfg_shadow_i"}
+  {sl_slow_ctrl     wreq_o          out  612    0  "sl_weight_store.wreq_i"}
 }
 
 proc budget_ports {name} {
