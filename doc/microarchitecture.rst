@@ -37,8 +37,8 @@ Conventions
   array of three) stays triplicated until the register it steers, where each
   copy feeds its own copy of the register, or it is voted at the point of
   use. No single flop feeds all three copies of a triplicated register.
-- Datapath payloads (``sl_aligned_t``, ``sl_feat_t``, ``sl_acc_t`` and the
-  context ``sl_ctx_t``) are single copies. A flip in them spoils at most one
+- Datapath payloads (``aligned_t``, ``feat_t`` and ``acc_t`` of the class
+  ``sl_types#(CFG)``, and the context ``sl_ctx_t``) are single copies. A flip in them spoils at most one
   frame.
 - ``tick_i[k].cyc`` is the crossing cycle (0 to 10), ``tick_i[k].seq`` the
   crossing sequence number and ``tick_i[k].run`` is high once slots run.
@@ -116,13 +116,13 @@ Times are given from the aligned read of a frame, in cycle 0 of crossing
    * - Alignment buffers read, ECC, stamp check
      - ``r c0`` to ``r c2``
      - 3 cycles
-   * - ``aligned`` valid (``sl_aligned_t``), held 11 cycles
+   * - ``aligned`` valid (``sl_types#(CFG)::aligned_t``), held 11 cycles
      - from ``r c3``
      -
    * - Decode, carry-save sum, leading one, reciprocal, 4 feature cycles
      - ``r c3`` to ``r+1 c5``
      - 14 cycles
-   * - ``features`` valid (``sl_feat_t``), held 11 cycles
+   * - ``features`` valid (``sl_types#(CFG)::feat_t``), held 11 cycles
      - from ``r+1 c6``
      -
    * - Convolution, MAC cycles 0 to 3 of slot ``M(r+1)``
@@ -131,7 +131,7 @@ Times are given from the aligned read of a frame, in cycle 0 of crossing
    * - Dense layer, MAC cycles 4 to 10 of slot ``M(r+2)``
      - ``r+3 c0`` to ``r+3 c6``
      -
-   * - ``acc`` valid (``sl_acc_t``), held 11 cycles
+   * - ``acc`` valid (``sl_types#(CFG)::acc_t``), held 11 cycles
      - from ``r+4 c0``
      - 28 cycles from features
    * - Requantize, L1, threshold, CRC, ECC, delay-line write
@@ -234,7 +234,7 @@ sl_link_align
 Inputs: ``link_data_i``, ``link_valid_i``, ``tick_i``, ``tcfg_i``,
 ``rd_seq_i``, ``rd_xrec_i``, ``sync_hist_i``, ``link_reset_i``,
 ``lane_enable_i[11:0]`` (voted register), ``lane_realign_i[11:0]``
-(one-cycle pulses). Outputs: ``aligned_o`` (``sl_aligned_t``, context
+(one-cycle pulses). Outputs: ``aligned_o`` (``sl_types#(CFG)::aligned_t``, context
 fields ``tag``, ``sync``, ``orbit_err``, ``lane_down``, ``lane_err`` set and
 the others zero), ``lane_status_o[11:0]`` (``sl_lane_status_t``),
 ``evt_o``.
@@ -257,7 +257,7 @@ sl_unpack_norm
 ~~~~~~~~~~~~~~
 
 Inputs: ``aligned_i``, ``tick_i``, ``fcfg_i`` (shadow), ``cfg_switch_i``.
-Outputs: ``features_o`` (``sl_feat_t``, context adds ``zero_sum``,
+Outputs: ``features_o`` (``sl_types#(CFG)::feat_t``, context adds ``zero_sum``,
 ``saturated``, ``energy``), ``evt_o``. The normalizer keeps its own
 triplicated active ``NORM_SCALE``. It uses twelve 5 x 14 multipliers over
 four cycles, one row of every tile per cycle, each taking the code
@@ -280,9 +280,9 @@ sl_mac_array
 ~~~~~~~~~~~~
 
 Inputs: ``features_i``, ``tick_i``, ``slot_i``, ``cfg_switch_i``, ``fcfg_i``
-(shadow), ``wbus_i`` (``sl_wbus_t``). Outputs: ``acc_o`` (``sl_acc_t``,
+(shadow), ``wbus_i`` (``sl_types#(CFG)::wbus_t``). Outputs: ``acc_o`` (``sl_types#(CFG)::acc_t``,
 context adds ``weight_err`` and the merged ``slot``), ``repair_o``
-(``sl_repair_t``), ``evt_o``. It keeps triplicated active copies of the
+(``sl_types#(CFG)::repair_t``), ``evt_o``. It keeps triplicated active copies of the
 convolution biases and shift.
 
 Each lane's ring rotates every cycle, so its head holds the word of the

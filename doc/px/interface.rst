@@ -138,14 +138,17 @@ and the buffer starts filling (the start crossing ``s`` is 0).
 From then on the slot counts by itself. A later marker outside cycle 0 is
 counted as a phase error and otherwise ignored. Until the first slot,
 ``hit_ready`` and ``out_strobe`` stay low and ``ts`` holds 511, so a hit
-latched before the first slot is late in every crossing.
+latched before the first slot is late in every crossing. The block knows
+the first slot only in its cycle 0, so ``ts`` becomes 0 in cycle 1 of the
+first slot, ``hit_ready`` rises in cycle 2 of it, and the first
+``out_strobe`` is in cycle 0 of crossing 1.
 
 Crossing numbers
 ~~~~~~~~~~~~~~~~
 
 The crossing sequence number ``c`` counts every slot, wraps at 512 and is
 touched by no fast command. ``ts`` holds ``c`` from cycle 0 to cycle 7 of
-crossing ``c``. Every rule below that subtracts crossing numbers does so
+crossing ``c``, except in the first slot (see above). Every rule below that subtracts crossing numbers does so
 mod 512. Because ``L`` is at most 500, no rule compares crossings more than
 502 apart.
 
@@ -325,8 +328,8 @@ Every trigger therefore produces exactly one event, in order, and event
 numbers stay contiguous.
 
 Only if a fifth run would be needed are triggers lost. Each lost trigger is
-counted and sets ``ERROR.SKIP_OVERFLOW``, and its event number is skipped
-in the output.
+counted in counter 27 only, sets ``ERROR.SKIP_OVERFLOW``, and its event
+number is missing from the output.
 
 Readout
 ~~~~~~~
@@ -341,8 +344,8 @@ the hit memory) counts as read but is not sent, and the event gets
 Output
 ~~~~~~
 
-Words wait in an output FIFO. In cycle 0 of every crossing from the first
-slot on, ``out_strobe`` is high and ``out_data`` carries the next four
+Words wait in an output FIFO. In cycle 0 of every crossing from crossing 1
+on, ``out_strobe`` is high and ``out_data`` carries the next four
 words of the FIFO on links 0 to 3, in order. A link without a word carries
 the IDLE word. ``out_data`` holds its value until the next strobe.
 
@@ -449,7 +452,8 @@ to 1 MHz.
 - The register address is kept between transfers.
 - The target ACKs its own address and every byte of a write transfer,
   including bytes written to unmapped or read-only registers. It ACKs no
-  other address and does nothing while in reset.
+  other address and does nothing while in reset. A START that begins in
+  reset or within 40 cycles after the release may or may not be seen.
 - A STOP or START in the middle of a byte abandons that byte.
 
 Register access
