@@ -404,8 +404,11 @@ A RESYNC decoded in crossing ``r`` restarts the buffer at crossing
   flags. An event whose header has not yet been written is dropped with the
   queue. Words already in the output FIFO are sent.
 - Queued entries and skip runs are dropped, and so are the records held in
-  the lane FIFOs and memories. Counter 43 adds, over the groups, the
-  records between the free pointer and the reservation pointer. Counter 44
+  the lane FIFOs and memories. A record taken in cycle 6 or 7 of crossing
+  ``r`` is not yet checked when the RESYNC takes effect, so it is dropped
+  with them, whatever its group, age or order. Counter 43 adds, over the
+  groups, the records between the free pointer and the reservation pointer
+  and the records taken but not yet checked. Counter 44
   adds the queue entries whose header had not been written and the skip
   runs still waiting.
 - The event counter restarts at 0, and the shadow configuration is applied
@@ -606,8 +609,8 @@ RESYNC.
      - Hit-memory double errors
    * - 30
      - Single errors corrected in the other buffers (record checks at the
-       port, count arrays, BX table, label history, trigger queue, output
-       FIFO)
+       port, lane FIFOs, count arrays, BX table, label history, trigger
+       queue, output FIFO)
    * - 31
      - Double errors in the other buffers
    * - 32 to 37
@@ -644,14 +647,20 @@ Errors
      - BX resynchronised, counted
    * - ``bx_marker`` off cycle 0
      - Counted, slot unchanged
-   * - Single error in a record in the lane FIFO or the hit memory
+   * - Single error in a record in the hit memory
      - Corrected when read, counted (28), the record is sent intact
-   * - Double error in a record in the lane FIFO or the hit memory
+   * - Double error in a record in the hit memory
      - Record not sent, event flagged ``MEM_ERROR``, counted (29)
-   * - Single error in a record at the port check
-     - Checked on the corrected record, counted (30)
+   * - Single error in a record at the port check or in the lane FIFO
+     - Corrected, counted (30), the record is sent intact
+   * - Double error in a record in the lane FIFO
+     - Counted (31). The record keeps its address and is written as a
+       double error, so it is not sent, its event gets ``MEM_ERROR`` and
+       the read counts it again (29).
    * - Double error in a record at the port check
      - Record dropped before it gets an address, counted (31)
+   * - Double error in a count entry
+     - Counted (31). The count of that crossing may be wrong.
    * - Single error in a count array, BX table row, label history, queue
        entry or output FIFO word
      - Corrected and counted (30)

@@ -49,12 +49,11 @@ the memory. A skip entry carries, as its start, the free value of an empty
 queue in the crossing it entered the queue, so the pointer never moves
 backwards.
 
-The count array of each lane is cleared at reset and at RESYNC, because
-the closing read reaches an entry only 32 crossings after the start. The
-lane decodes a record once, at the port check, to apply the acceptance
-rules to the corrected fields. It carries the code as received into the
-FIFO and the memory, so errors on the way are corrected and counted when
-the readout reads the record.
+The count array of each lane is cleared entry by entry ahead of use after
+reset and RESYNC. The lane corrects a record at the port check, where the
+acceptance rules need its fields, and again when it leaves the FIFO, so
+errors in the lane are counted as buffer errors and the memory receives a
+clean code (see Drain lanes).
 
 The queue count that decides skips and ``busy`` is not the occupancy of
 the queue memory. An entry leaves the memory when its trailer enters the
@@ -194,3 +193,227 @@ in the receiver. Types are those of ``sl_px_pkg``.
      - slow control
      - 1
      - Counter events, ORed in the top.
+
+Timing
+------
+
+``sl_px_timing`` holds the slot phase (run flag, marker seen, cycle), the
+crossing state (sequence number, ``since``, BX, orbit, event number), the
+command pulses, ``ts`` and the active run configuration, each in a
+triplicated register with voter feedback. One ``sl_fcmd_vote`` samples
+``fcmd`` in cycles 4 to 6 and decodes in cycle 7, which is also the last
+cycle of the slot, so the decoded command feeds the next value of every
+copy at the edge into cycle 0 of crossing ``k + 1``. Counters, pulses and
+the active configuration therefore all change at that edge.
+
+The first-slot marker is only seen at the end of its cycle 0. The run flag,
+``STATUS.RUNNING`` and ``ts`` leave their reset values in cycle 1 of the
+first slot, and the first ``out_strobe`` falls in crossing 1. ``ts`` is its
+own triplicated register with reset value 511, loaded with the next
+sequence number while the slot runs.
+
+The orbit counter advances when BX becomes 0 from another value, so an
+ORBIT_START in a crossing with BX 0 does not count an orbit twice (it is
+still an orbit error).
+
+``close`` is computed for each copy from that copy's sequence number,
+``since`` and ``D``, so a flip reaches one copy of the receivers only. The
+BX label history is a 32-entry flop array of 18-bit SEC-DED words
+(``sl_ram_flop``). The label of crossing ``c`` is written in cycle 1 of
+``c``, row ``b`` is read in cycle 0, and the corrected label is held on
+``close_bx`` from cycle 2. Corrections are counted only while ``close`` is
+valid, because older rows may not have been written since the reset.
+
+At a RESYNC, ``sl_px_run_cfg`` checks the shadow values held in cycle 7 of
+crossing ``r`` against the rules of the Configuration section and loads
+them whole, or keeps the active set and pulses ``cfg_refused`` to slow
+control in cycle 0 of ``r + 1``.
+
+Besides the shared signals, the timing unit drives these to slow control.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Meaning
+   * - ``running_o``
+     - Slot running, voted.
+   * - ``bx_o``, ``orbit_o``, ``event_count_o``
+     - Voted BX, orbit count and number of the next trigger.
+   * - ``cfg_refused_o``
+     - One-cycle pulse when a RESYNC refused the shadow set.
+
+Drain lanes
+-----------
+
+``sl_px_hit_in`` holds eight ``sl_px_hit_lane`` instances, the sum for
+counter 43 and the lanes' events. A record goes through these stages,
+counted from the cycle ``h`` in which it is taken:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Stage
+   * - ``h``
+     - Port: the record is encoded (31 bits) and registered.
+   * - ``h + 1``
+     - Check: the code is decoded, the mask and late rules are applied, and
+       the corrected record is encoded again.
+   * - ``h + 2``
+     - Decision: out of order, then full. An accepted record takes the
+       reservation pointer as its address and enters the FIFO.
+   * - ``h + 3``
+     - Count: entry ``ts mod 32`` is incremented, or marked lost after a
+       full drop.
+
+A record taken in cycle 7 (6) is still in the check (decision) stage in
+cycle 0 (1) of the next crossing, so those stages step back one crossing
+in those cycles to use the crossing and ``since`` of the take. The check
+flags, the last accepted timestamp ``u`` and the pointers form one
+triplicated register per lane. Each copy's next value comes from the voted
+state and that copy's ``tick``, ``rcfg``, ``cmd`` and ``free``. The codes
+are single flops protected by their own SEC-DED.
+
+We keep ``u`` with an open mark, set at every acceptance and cleared once
+the age of ``u`` passes ``D``. The order check therefore never compares
+with a ``u`` whose crossing has closed, however long the group stays
+quiet.
+
+The FIFO has 8 slots indexed by the low bits of the reservation and write
+pointers, so a record's address is the write pointer when it leaves and is
+not stored. The writer reads the head in cycles 1, 3, 5 and 7, corrects it,
+encodes it again and drives it on ``mem_wr`` in the following write slot.
+A head with a double error is written with two bits inverted rather than
+skipped. Its address was counted at closing, and an older record left there
+would read as valid. The readout reports the poisoned word as a memory
+double error.
+
+``hit_ready`` is a flop set one cycle ahead. It is high while the records
+in the FIFO, in the port and check registers and taken in this cycle, less
+one written in this cycle, are fewer than 8. Records under check hold FIFO
+space until they are dropped, so the FIFO cannot overflow. Should an upset
+of the ready flop let a ninth record in, the decision drops it and counts a
+buffer double error.
+
+Count array
+~~~~~~~~~~~
+
+Each lane has 32 entries of a 10-bit count and a lost mark, stored as 16-bit
+SEC-DED words in flops (``sl_px_flop_array``) with an update port and a
+clear port. In cycle 3 of a crossing with ``close.valid`` the lane reads
+entry ``b mod 32`` into a hold register and clears it. The hold register
+keeps the code and ``counts`` is its decoded value, so an upset while the
+table reads it is corrected. A record of crossing ``b`` taken in cycle 7 of
+crossing ``b + D`` updates its entry in cycle 2 of the closing crossing, one
+cycle before the read. The assertion ``a_close_after_updates`` checks that
+no update of the entry being closed comes at or after the read.
+
+The array is never cleared at once. Entry ``c + 1`` is cleared in cycle 5 of
+every crossing ``c``, and entry 0 in every cycle before the first slot. A
+record of crossing ``c`` has a timestamp from ``c - D`` to ``c``, so nothing
+reaches entry ``c + 1`` before crossing ``c + 1``, and in steady operation
+the entry is already clear from its own closing. After a RESYNC decoded in
+crossing ``r``, entry ``s`` was cleared in ``r`` and every later entry is
+cleared the crossing before it can be used, while no entry is read before
+its closing. We chose this over a valid bit per entry because those bits
+would be control state whose flip clears a count, so they would need
+triplicating (96 flops per lane), whereas the rolling clear uses the clear
+port in a cycle where it is idle.
+
+RESYNC
+~~~~~~
+
+In cycle 0 of the start crossing the lane restarts the reservation and
+write pointers, clears the open mark of ``u`` and empties the port and
+check registers. The two records these can hold were taken in cycles 6 and
+7 of crossing ``r`` and have not been judged yet. They are discarded with
+the buffered records, whatever their group, age or order. The lane's share
+of counter 43 is reservation minus free plus those records, taken in cycle
+0 while ``free`` still holds its old value. ``sl_px_hit_in`` adds the eight
+shares and drives the sum on ``discard_o`` for one cycle, in cycle 2. The
+trigger unit restarts its free pointers at the same edge as the lanes (new
+value from cycle 1), which the lane assertions on ``free`` rely on.
+
+Hit memory
+----------
+
+``sl_px_hit_mem`` holds one ``sl_px_hit_ram`` per group, two
+``fakeram7_256x32`` macros selected by address bit 8. The voted slot cycle
+decides the port: lanes write in even cycles and the readout reads in odd
+cycles. A request outside its slot is ignored and fails an assertion. The
+word of the requested group is registered encoded at the end of the
+macro's output cycle, so the decoded record, ``single_err`` and
+``double_err`` reach ``mem_rd_rsp`` exactly two cycles after the request.
+Corrections and double errors are counted once per read.
+
+BX table
+--------
+
+``sl_px_bx_table`` keeps the eight closing pointers and its read pipeline in
+one triplicated register. In cycle 4 of a crossing with ``close.valid``
+each copy adds ``counts.count[g]`` to its pointer. In cycle 6 the voted
+pointers, ``counts.lost`` and ``close_bx`` are encoded (100 data bits,
+108-bit code) and written to row ``b`` of two ``fakeram_256x128`` macros
+behind ``sl_px_table_ram``. A read asked for in cycle 6 would collide with
+that write, so it is dropped and fails an assertion.
+
+A read in cycle ``t`` is answered in ``t + 2``. The macro word is registered
+encoded in ``t + 1`` and decoded onto ``row_rsp``. ``written`` is set in
+cycle ``t`` from the start rule, age ``c - row`` at most ``since(c)``, which
+matches the rows actually written for every row at least ``D + 2``
+crossings old. That covers every row the trigger unit asks for.
+Corrections and double errors are counted for written rows only, because
+the others may hold any content from power-up.
+
+Slow control
+------------
+
+``sl_px_slow_ctrl`` puts the shared I2C target (upper address bits
+``0b0101``) behind two-flop synchronizers and spike filters of 18 cycles.
+SDA is filtered two cycles later than SCL, as in the autoencoder. The
+register file keeps the shadow set (reset values ``RcfgReset``), the
+sticky error bits and the captured upper bytes of the multi-byte live
+values in triplicated registers. The 45 counters are one triplicated
+register of 16-bit saturating counts. A clear wins over an event in the
+same cycle.
+
+Counters 43 and 44 add, in every cycle, the numbers that the lanes and the
+trigger unit drive on ``discard_o``. These are zero outside a RESYNC, so no
+strobe is needed. ``ERROR.SKIP_OVERFLOW`` is set from the
+``EvSkipLost`` bit of the ORed event vector.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - From
+     - Meaning
+   * - ``discard_hits_i``
+     - lanes
+     - Records dropped by a RESYNC, added to counter 43.
+   * - ``discard_entries_i``
+     - trigger
+     - Queue entries and skip runs dropped by a RESYNC, added to counter
+       44.
+   * - ``busy_i``, ``queue_level_i``
+     - trigger
+     - ``STATUS.BUSY`` and ``QUEUE_LEVEL``.
+   * - ``running_i``, ``bx_i``, ``orbit_i``, ``event_count_i``,
+       ``cfg_refused_i``
+     - timing
+     - ``STATUS.RUNNING``, live values and ``ERROR.CONFIG_REFUSED``.
+   * - ``rcfg_i`` (3 copies)
+     - timing
+     - Active set for ``ACTIVE_*``, voted in the register file.
+
+Registers
+---------
+
+``sw/sl_px_regs.h`` gives software the register map and the counter
+indices. ``dv/px/sw/check_regs.py`` compares it with the register map and
+counter table of the interface specification and fails on any
+disagreement. The bytes 0x0055 and 0x0059 inside the ``ACTIVE_*`` range
+mirror the holes between the shadow registers and are unmapped. The upper
+bytes of the active values are read live, since only the values listed as
+live in the specification are captured.
