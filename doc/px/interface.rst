@@ -569,7 +569,9 @@ write, applied at RESYNC). Multi-byte values are little-endian.
      - ``ACTIVE_*``
      - RO
      - as the shadow
-     - active values, at the shadow address plus 0x40
+     - active values, at the shadow address plus 0x40. The holes (0x0055
+       and 0x0059) are unmapped, and the bytes are read live, since they
+       change only at a RESYNC.
    * - 0x0300 + 2i
      - ``COUNTER[i]``
      - RO
@@ -695,8 +697,8 @@ Meeting requests
    * - RESYNC while a trigger of the previous crossing is being captured
      - The captured event is dropped with the queue.
    * - Shadow write in the crossing of a RESYNC
-     - The values at the end of cycle 7 of crossing ``r`` are applied. A
-       write after that takes effect at the next RESYNC.
+     - The values held in cycle 7 of crossing ``r`` are applied. A byte
+       written in cycle 7 or later takes effect at the next RESYNC.
    * - A record taken in the cycle its crossing ``ts`` is closed
      - Impossible. A record of crossing ``b`` taken in crossing ``c`` is
        late.

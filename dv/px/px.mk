@@ -30,3 +30,9 @@ $(addprefix px-unit-,$(PX_UNITS)): px-unit-%:
 
 -include dv/px/top/top.mk
 -include dv/px/murphi/model.mk
+-include dv/px/fi/fi.mk
+-include dv/px/cov/cov.mk
+
+.PHONY: px-regs-check
+px-regs-check:
+	python3 dv/px/sw/check_regs.py

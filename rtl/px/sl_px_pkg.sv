@@ -280,4 +280,7 @@ package sl_px_pkg;
 
   typedef logic [NumEvents-1:0] sl_px_evt_t;
 
+  // SLOW CONTROL
+  localparam int unsigned CounterW = 16;  // saturating counters and the numbers added at RESYNC
+
 endpackage

@@ -1,0 +1,191 @@
+// Slow control of the pixel block: I2C target, register file and counters.
+module sl_px_slow_ctrl
+  import sl_px_pkg::*;
+#(
+    parameter sl_px_cfg_t CFG = SL_PX_CFG,
+    parameter type reg_req_t = sl_prim_pkg::sl_reg_req_t,
+    parameter type reg_rsp_t = sl_prim_pkg::sl_reg_rsp_t
+) (
+    input  logic                       clk_i,
+    /* verilator lint_off SYNCASYNCNET */
+    // The assertions sample the resets as their disable condition.
+    input  logic        [         2:0] rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    input  logic                       rst_vote_ni,
+    input  logic                       scl_i,
+    input  logic                       sda_i,
+    input  logic        [         2:0] i2c_addr_i,
+    input  sl_px_evt_t                 evt_i,
+    input  logic        [CounterW-1:0] discard_hits_i,     // records dropped by a RESYNC
+    input  logic        [CounterW-1:0] discard_entries_i,  // queue entries dropped by a RESYNC
+    input  logic                       running_i,
+    input  logic                       busy_i,
+    input  logic        [  LevelW-1:0] queue_level_i,
+    input  logic        [     BxW-1:0] bx_i,
+    input  logic        [  OrbitW-1:0] orbit_i,
+    input  logic        [  EventW-1:0] event_count_i,
+    input  sl_px_rcfg_t [         2:0] rcfg_i,
+    input  logic                       cfg_refused_i,
+    output logic                       sda_oe_o,
+    output sl_px_rcfg_t                rcfg_shadow_o,
+    output sl_px_evt_t                 evt_o
+);
+
+  localparam logic [3:0] I2cAddrHigh = 4'b0101;  // upper target address bits
+  localparam int unsigned I2cFilterCycles = 18;  // 56.25 ns at 320 MHz
+  // SDA is filtered two cycles later than SCL. A controller with zero hold
+  // time changes SDA together with the SCL fall, and the skew keeps the two
+  // synchronizers from turning that into a START or STOP.
+  localparam int unsigned SdaSkew = 2;
+
+  logic [1:0] pins;
+  logic scl;
+  logic scl_rise;
+  logic scl_fall;
+  logic sda;
+  logic sda_rise;
+  logic sda_fall;
+  logic pull;
+  reg_req_t req;
+  reg_rsp_t rsp;
+  logic clear_counters;
+  logic [NumCounters-1:0][CounterW-1:0] count;
+  logic [5:0] mismatch;
+  logic counting;  // mismatches counted, two cycles after the release
+  logic tmr_evt_q;
+  logic sda_oe_q;
+
+  // PIN SYNCHRONIZERS
+  sl_sync #(
+      .WIDTH      (2),
+      .RESET_VALUE(2'b11)
+  ) u_sync (
+      .clk_i (clk_i),
+      .rst_ni(rst_vote_ni),
+      .d_i   ({scl_i, sda_i}),
+      .q_o   (pins)
+  );
+
+  // SPIKE FILTERS
+  sl_i2c_filter #(
+      .STABLE(I2cFilterCycles),
+      .SKEW  (0)
+  ) u_scl_filter (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .line_i    (pins[1]),
+      .level_o   (scl),
+      .rise_o    (scl_rise),
+      .fall_o    (scl_fall),
+      .mismatch_o(mismatch[0])
+  );
+
+  sl_i2c_filter #(
+      .STABLE(I2cFilterCycles),
+      .SKEW  (SdaSkew)
+  ) u_sda_filter (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .line_i    (pins[0]),
+      .level_o   (sda),
+      .rise_o    (sda_rise),
+      .fall_o    (sda_fall),
+      .mismatch_o(mismatch[1])
+  );
+
+  // I2C TARGET
+  sl_i2c_target #(
+      .reg_req_t(reg_req_t),
+      .reg_rsp_t(reg_rsp_t),
+      .ADDR_HIGH(I2cAddrHigh)
+  ) u_target (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .scl_i     (scl),
+      .scl_rise_i(scl_rise),
+      .scl_fall_i(scl_fall),
+      .sda_i     (sda),
+      .sda_rise_i(sda_rise),
+      .sda_fall_i(sda_fall),
+      .addr_i    (i2c_addr_i),
+      .req_o     (req),
+      .rsp_i     (rsp),
+      .pull_o    (pull),
+      .mismatch_o(mismatch[2])
+  );
+
+  // REGISTER FILE
+  sl_px_regfile #(
+      .CFG      (CFG),
+      .reg_req_t(reg_req_t),
+      .reg_rsp_t(reg_rsp_t)
+  ) u_regfile (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .req_i           (req),
+      .rsp_o           (rsp),
+      .running_i       (running_i),
+      .busy_i          (busy_i),
+      .queue_level_i   (queue_level_i),
+      .bx_i            (bx_i),
+      .orbit_i         (orbit_i),
+      .event_count_i   (event_count_i),
+      .rcfg_i          (rcfg_i),
+      .cfg_refused_i   (cfg_refused_i),
+      .skip_lost_i     (evt_i[EvSkipLost]),
+      .count_i         (count),
+      .clear_counters_o(clear_counters),
+      .rcfg_shadow_o   (rcfg_shadow_o),
+      .mismatch_o      (mismatch[3])
+  );
+
+  // COUNTERS
+  sl_px_counters u_counters (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .evt_i            (evt_i),
+      .discard_hits_i   (discard_hits_i),
+      .discard_entries_i(discard_entries_i),
+      .clear_i          (clear_counters),
+      .count_o          (count),
+      .mismatch_o       (mismatch[4])
+  );
+
+  // RELEASE MASK
+  sl_release_mask u_release (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .counting_o(counting),
+      .mismatch_o(mismatch[5])
+  );
+
+  // OUTPUT FLOPS
+  always_ff @(posedge clk_i or negedge rst_vote_ni) begin
+    if (!rst_vote_ni) begin
+      tmr_evt_q <= 1'b0;
+      sda_oe_q  <= 1'b0;
+    end else begin
+      tmr_evt_q <= counting && |mismatch;
+      sda_oe_q  <= pull;
+    end
+  end
+
+  always_comb begin
+    evt_o = '0;
+    evt_o[EvTmrSlow] = tmr_evt_q;
+  end
+
+  assign sda_oe_o = sda_oe_q;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_evt_own_bit :
+  assert property (@(posedge clk_i) disable iff (rst_ni != 3'b111)
+    (evt_o & ~(sl_px_evt_t'(1) << EvTmrSlow)) == '0);
+  a_sda_oe_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni[0]) !$isunknown(sda_oe_o));
+  a_sda_quiet_in_reset :
+  assert property (@(posedge clk_i) rst_ni == 3'b000 |=> !sda_oe_o);
+`endif
+
+endmodule
