@@ -117,11 +117,8 @@ FORMAL_PROOFS := tmr_reg:sl_tmr_reg.sby strobe:sl_strobe.sby store_grant:sl_stor
 	commit_bound:sl_commit_bound.sby commit_sets:sl_commit_sets.sby
 FORMAL_NAMES := $(foreach proof,$(FORMAL_PROOFS),$(firstword $(subst :, ,$(proof))))
 
-# The weight-set proof has not closed (abc pdr ran 40 minutes without a
-# result), so `formal` leaves it out. Its property runs as the a_set_words
-# assertion in every top-level test, and formal-commit_sets runs the proof.
 .PHONY: $(addprefix formal-,$(FORMAL_NAMES))
-formal: $(addprefix formal-,$(filter-out commit_sets,$(FORMAL_NAMES)))
+formal: $(addprefix formal-,$(FORMAL_NAMES))
 
 $(addprefix formal-,$(FORMAL_NAMES)): formal-%:
 	@mkdir -p $(BUILD)/formal

@@ -113,20 +113,27 @@ orbits of loaded frames.
   span.
 
 The ``restart`` stimulus of the same share asserts ``rst_n`` while frames
-flow. It sets the block up as the idle stimulus does, lets frames flow for
-up to one more orbit and pulls ``rst_n`` low at a slot phase drawn from the
-seed, for 12 to 40 cycles. After the release the same set-up runs again
-with new weights. The reference model starts again from its reset state at
-the release, so the unflipped run shows that the frames after the
-re-initialization match the model and that the strobe watchdog stays
-quiet. The span opens 16 crossings before ``rst_n`` falls and ends two
-orbits after the first frame of the new set.
+flow, eleven times, once in every cycle of the slot, in an order drawn from
+the seed. It sets the block up as the idle stimulus does and lets frames
+flow for up to one more orbit before the first reset. Between two resets a
+new set is loaded by backdoor and taken with a bare ``COMMIT``, all
+registers at their reset values, and its frames flow for 8 to 40 crossings.
+On the 3,564-crossing orbit no lane locks in that time, so these frames
+read every lane as down. ``rst_n`` stays low for 12 to 40 cycles each time.
+After the last reset the full set-up runs again with new weights. The
+reference model starts again from its reset state at every release, so the
+unflipped run shows that the frames after every re-initialization match the
+model and that the strobe watchdog stays quiet. The span opens 16 crossings
+before the first fall of ``rst_n`` and ends two orbits after the first frame
+of the last set.
 
 - The first 528 flips take every synchronizer bit in every cycle of the
   eight crossings that start four crossings before the first slot after
-  the release, as at power-up.
-- The other flips take a random bit and a random cycle in the rest of the
-  span, which includes the fall of ``rst_n``.
+  the first release, as at power-up.
+- Every second one of the other flips takes a random bit in a random cycle
+  from two crossings before a fall of ``rst_n`` to one crossing after it,
+  with the eleven falls drawn with equal weight. The rest take a random bit
+  and a random cycle in the rest of the span.
 
 The pass rules are the same as for the other stimuli. A synchronizer flip
 must not change ``out_strobe`` in any cycle or any frame, which rules out a
@@ -377,19 +384,24 @@ majority reset gave 46 misses in 1,000 flips, all of them in synchronizer
 ``sda_oe`` and 2 broke the counter rule, and 12 misses fell in the release
 window.
 
-The restart stimulus was run with ``make -o fi-build fi-reset FI_JOBS=2``,
-seed 1, on the RTL with the triplicated release masks in the timing unit
-and slow control. Seed 1 pulls ``rst_n`` low in cycle 2 of a crossing for
-at least 33 cycles. The unflipped run matched the model before and after
-the reset. Its 700 flips (528 in the mid-run release window, 172 in the
-rest of the span) gave no miss, no changed frame and no state left behind.
-A flip that moved the release of one synchronizer by a cycle added no
-count, and a flip that pulsed one synchronizer after the release added one
-or two counts on counters 0, 4 and 6. In ``make -o fi-build fi-ci
-FI_JOBS=2`` the same share added 19 s for the unflipped run and 35 s for
-the flips, on a machine busy with other jobs. The campaign binary was also
-run by hand on seeds 2 and 3, which pull ``rst_n`` low in cycles 3 and 7,
-with 700 flips each and no miss.
+The restart stimulus with one reset was run with ``make -o fi-build
+fi-reset FI_JOBS=2``, seed 1, on the RTL with the triplicated release
+masks in the timing unit and slow control. Its 700 flips (528 in the mid-run
+release window, 172 in the rest of the span) gave no miss, no changed frame
+and no state left behind. A flip that moved the release of one synchronizer
+by a cycle added no count, and a flip that pulsed one synchronizer after the
+release added one or two counts on counters 0, 4 and 6.
+
+With eleven resets, one in every slot cycle, ``make fi-ci FI_JOBS=2``
+passed on seed 1. The unflipped run matched the model before and after
+every reset, and its 1,000 flips (528 covering the first mid-run release
+window, 291 landing next to a fall of ``rst_n``) gave no miss, no changed
+frame and no state left behind. The stimulus took 21 s for the unflipped
+run and 21 s for the flips, with the machine shared with other jobs. Run by
+hand one after the other on that machine, the stimulus with one reset and
+700 flips took 20 s and 24 s, and the one with eleven resets and 1,000
+flips 36 s, so the share grew by about 15 s. The campaign binary was also
+run by hand on seeds 2 and 3 with 1,000 flips each and no miss.
 
 Running
 -------
@@ -397,7 +409,7 @@ Running
 ``make -f dv/fi/fi.mk fi-build`` builds the model and the flop list.
 The ``fi-ci`` target runs the first 2,000 flips of the idle and the commit
 stimulus, then the reset share (``fi-reset``, 1,000 flips of the reset
-stimulus and 700 of the restart stimulus). ``fi-full`` runs 10,000 flips
+stimulus and 1,000 of the restart stimulus). ``fi-full`` runs 10,000 flips
 of the idle and the commit stimulus. ``FI_SEED``, ``FI_JOBS``,
 ``FI_CI_FLIPS``, ``FI_RESET_FLIPS`` and ``FI_RESTART_FLIPS`` can be set on
 the command line, and the last two must be at least 528. The logs (one per

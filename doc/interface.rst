@@ -245,7 +245,8 @@ A locked lane drops lock and starts searching when:
   consecutive crossings;
 - ``LINK_RESET`` is received (all lanes), its ``LANE_REALIGN`` bit is
   written or its ``LANE_ENABLE`` bit is cleared;
-- a commit makes ``A`` not greater than its ``D`` (it is then refused).
+- a commit makes ``A`` not greater than its ``D`` (it is then refused). The
+  lane drops lock at the orbit boundary where ``A`` switches.
 
 The first two are counted as lock losses.
 
@@ -273,6 +274,10 @@ A lane that is enabled but fails the first two reads as zero and sets
 ``LANE_DOWN``. A locked lane that fails the third reads as zero, sets
 ``LANE_ERR`` and is counted as a stamp mismatch. A disabled lane reads as
 zero and sets nothing.
+
+A lane that a commit refuses is no longer locked at the aligned read of the
+crossing in which the new ``A`` applies, so that read sets ``LANE_DOWN`` for
+it and counts no stamp mismatch.
 
 Fast commands
 -------------
@@ -785,9 +790,9 @@ one of its events occurred.
      - Triplicated-register mismatches in timing, aligner, normalizer, MAC
        array, weight store, frame builder and slow control
    * - 7
-     - Weight SRAM single errors corrected (reads and scrub)
+     - Weight SRAM single errors corrected, at every read that meets one
    * - 8
-     - Weight SRAM double errors
+     - Weight SRAM double errors, at every read that meets one
    * - 9
      - Alignment-buffer ECC corrections
    * - 10
@@ -828,6 +833,11 @@ Software writes the shadow registers and the shadow weight bank, then
 writes ``CONTROL.COMMIT``. The new set applies whole at an orbit boundary,
 and no frame mixes two sets.
 
+MAC slot ``M(x)`` runs from cycle 7 of crossing ``x`` to cycle 6 of
+``x + 1``. It computes the convolution of the frame read in ``x - 1`` and
+the dense layer of the frame read in ``x - 2``, and MAC cycle ``m`` is its
+cycle ``m``.
+
 #. Validation. The commit is refused at once, and nothing changes, when a
    commit is already pending (``COMMIT_BUSY``), when ``L`` is outside 8 to
    16, ``A`` outside 1 to 15 or ``A + 5 > L`` (``COMMIT_LATENCY``), or when
@@ -844,9 +854,12 @@ and no frame mixes two sets.
    window starts in that crossing instead.
 #. Load. In cycle 0 of the window's first crossing ``x_w`` the bank roles
    swap and the loader starts rewriting every ring word from the new active
-   bank. ``L``, ``A`` and ``N`` switch at the first orbit boundary (BX 0)
-   at or after ``x_w``. Let ``x_0`` be the first crossing that begins with
-   the loader finished and at least ``A`` crossings after that boundary.
+   bank, word ``23m + q`` in MAC cycle ``m`` of slot ``M(x_w + q)``. A
+   repair delivered in the same MAC cycle takes the port, and every later
+   word of that MAC cycle moves one slot on. ``L``, ``A`` and ``N`` switch
+   at the first orbit boundary (BX 0) at or after ``x_w``. Let ``x_0`` be
+   the first crossing that begins with the loader finished and at least
+   ``A`` crossings after that boundary.
    Frames read in crossings ``x_w - 2`` to ``x_0 - 1`` are empty with
    ``RELOAD``. The frame read in ``x_0`` is the first of the new set. In the
    normal case it is tagged BX 0.
@@ -871,12 +884,38 @@ most 1,541 cycles outside its armed wait. Each ring repair served while the
 commit is pending can add one crossing.
 
 If the loader meets a double error (possible only through an upset after
-the check), the commit ends with ``LOAD_FAIL``, every later frame is empty
-with ``NOT_LOADED`` and shadow writes reopen. Software rewrites the shadow
-bank and commits again.
+the check), the load stops at that word and the commit ends with
+``LOAD_FAIL``. For a word due in MAC cycle ``m`` of slot ``M(x)``, slots
+from ``M(x + 1)`` on run with no weight set when ``m`` is 3 or less, and
+from ``M(x + 2)`` on when ``m`` is 4 or more. Every frame whose convolution
+or dense slot runs with no set is empty with ``NOT_LOADED``, and shadow
+writes reopen. Software rewrites the shadow bank and commits again.
 
 Before the first commit, ``NOT_LOADED`` frames are sent. ``SET_ID`` is 0
 before the first commit and toggles at every ``x_0``.
+
+Scrubber
+--------
+
+The scrubber reads the 512 SRAM addresses in turn, from 0 to 511 and back
+to 0, one address in every cycle in which no repair, initialization, check,
+load, copy, window access or write-back uses the port. It starts with
+address 0 in the cycle after the last initialization write. We call one
+pass over the 512 addresses a sweep. With the port otherwise idle a sweep
+takes 512 cycles, just under 47 crossings.
+
+- A scrub read that finds a single error counts it on counter 7. The
+  scrubber then reads nothing for two cycles and writes the corrected word
+  back in the first cycle after them in which the port is free. The sweep
+  goes on with the next address in the free cycle after the write-back.
+- A scrub read that finds a double error counts it on counter 8 and
+  changes nothing. A double error is therefore counted once in every sweep
+  until the word is rewritten.
+
+Every other read of the SRAM (check, loader, copy, repair and window)
+counts the error it meets in the same way, so a single error is counted
+once by the scrubber and once by each read that meets it before the
+write-back.
 
 Errors
 ------
@@ -905,9 +944,11 @@ Errors
      - Frame flagged ``WEIGHT_ERR``, word reloaded in the next slot,
        repair counted
    * - Weight SRAM single error
-     - Corrected on read, written back by the scrubber, counted
+     - Corrected on read, written back by the scrubber within a sweep,
+       counted at every read
    * - Weight SRAM double error
-     - Word never delivered to a ring, counted
+     - Word never delivered to a ring, counted at every read, once per
+       sweep by the scrubber
    * - Delay-line single error
      - Corrected and counted
    * - Delay-line double error or stamp mismatch

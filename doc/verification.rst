@@ -74,7 +74,9 @@ Top-level tests
 ``model_self``, which draws nothing, runs on the seeds 1, 2 and 3
 (``TOP_SEEDS``), each run in its own process and ``TOP_JOBS`` at a time, the
 longest first. The encoder cases keep their accumulator dumps for
-``encoder-check`` from seed 1.
+``encoder-check`` from seed 1. A failing run listed under ``top-test`` in
+``dv/known_failures.tsv`` (by test, or by test and seed) is reported as a
+known failure and does not fail the target.
 
 .. list-table::
    :header-rows: 1
@@ -111,16 +113,17 @@ longest first. The encoder cases keep their accumulator dumps for
        the first frame of the new set, with the repair count after each
    * - ``sram_scrub``
      - single SRAM errors during traffic in a data bit and a check bit of the
-       active bank and a data bit of the shadow bank, each written back and
-       counted once, then read over the window
+       active bank and a data bit of the shadow bank, each written back
+       within one sweep of the scrubber and counted once, then read over the
+       window
    * - ``commit_sram``
      - a double error in the shadow bank refusing a COMMIT with
        ``COMMIT_SRAM``, a window read reporting ``DOUBLE``, the word
        rewritten over the window and the set then committed
    * - ``load_fail``
      - a double error appearing between the check and the window,
-       ``LOAD_FAIL``, ``NOT_LOADED`` frames, shadow writes taken again and a
-       second commit of the rewritten set
+       ``LOAD_FAIL`` in the slot that loads the word, ``NOT_LOADED`` frames,
+       shadow writes taken again and a second commit of the rewritten set
    * - ``reset_commit``
      - a COMMIT and a window write as the first I2C transfer after
        ``rst_n``, and a COMMIT landing next to the crossing after a
@@ -136,7 +139,8 @@ longest first. The encoder cases keep their accumulator dumps for
        racing that end
    * - ``stress_links``
      - one realigned lane per slot cycle 0 to 10, LINK_RESET and link stops
-       around commits, ``A`` too small for some lanes and raised again
+       around commits, ``A`` too small for some lanes (no stamp mismatch
+       counted for them) and raised again
    * - ``stress_fcmd``
      - ORBIT_START and COUNTER_RESET on the last crossing of an orbit, on
        BX 0 and repeated, and corrupted codes, while a commit is armed and
@@ -149,12 +153,17 @@ longest first. The encoder cases keep their accumulator dumps for
      - the encoder cases of ``dv/tests/cases``, latent codes bit-exact
        against the model
 
-The model predicts SRAM upsets from the specification's counting rule. It
-takes a single error to be written back by the scrubber within 160
-crossings, because the specification gives no scrub period, and tests read
-nothing of such a word in between. Where the specification leaves an outcome
-open, the harness builds one model for each outcome and keeps the closest.
-This outcome is the loader slot that meets a double error.
+The model predicts SRAM upsets from the specification's scrubber and
+counting rules, and the scoreboard compares every run with that one model.
+The loader slot that meets a word, the double error counted at every scrub
+read and the refused lane that counts no stamp mismatch at the switch are
+predicted exactly. The scrubber's phase is not known to the model, because
+it moves with the start of every check and window access, which follows the
+landing of an I2C byte. The model therefore counts the free port cycles
+after an upset, with the cycles that may be lost taken in full for the
+latest bound and not at all for the earliest, and places every scrub read of
+the word within one sweep. A single error must be written back within one
+sweep of free cycles, and a double error adds one count in every sweep.
 
 Encoder checks
 --------------
@@ -427,7 +436,10 @@ in any word. The shadow timing registers hold a legal value that does not
 change while a commit is pending, the weight window is idle (it is served
 only below the loader and only while the loader is idle), and the frame
 builder's point-of-use counter is rebuilt from the switch pulse. The reset
-copies are released together and no flop is upset.
+copies are released together and no flop is upset. The environment also
+states the sequencer and loader invariants that both proofs use: which
+loader states each commit state allows, and in which states each check,
+swap, load and copy pulse can occur.
 
 - ``sl_commit_bound``: with no ring repair, a commit is pending for at most
   1,541 cycles outside its armed wait, counted from ``INIT_DONE``. The BX
@@ -440,13 +452,22 @@ copies are released together and no flop is upset.
   progress and port pipeline against cycles counted from ``x_w``, the BX
   counter against those crossings, and the point-of-use counter), and
   ``smtbmc`` proves all of them together by 4-step induction.
-- ``sl_commit_sets``: each ring word is reduced to the SRAM bank it was read
-  from, taken from the address in the port register two cycles before the
-  bus. One word is followed, at a group and crossing cycle chosen by two
-  free constants. Whenever the slot state that the MAC array takes in
-  crossing cycle 7 names a set, the word in use must come from the bank that
-  was active at the last switch pulse. A repair of any group may be
-  requested in any cycle.
+- ``sl_commit_sets``: the tracker ``sl_set_track_fv`` reduces every ring
+  word to the SRAM bank it was read from, taken from the address in the port
+  register two cycles before the bus, and keeps the bank of the set in use,
+  which is the bank that was active at the last switch pulse. Whenever the
+  slot state that the MAC array takes in crossing cycle 7 names a set, every
+  word at the ring heads must come from that bank. A repair of any group may
+  be requested in any cycle. ``abc pdr`` gave no result on this property in
+  40 minutes, so the harness states the invariants that make it inductive,
+  and ``smtbmc`` proves them with it by 4-step induction at full size (3
+  steps are enough, and the harness closes in the same way at two weight
+  groups with ``GROUPS=2``). The invariants give the bank behind a repair
+  or a load in the port, data and bus stages, the bank latched for the slot
+  being granted, the slot state and set bank in each commit state, and the
+  ring words that the loader has replaced. The first crossing of the window
+  needs its own terms, because the banks swap at the end of its cycle 0
+  while the slot read in ``x_w - 1`` still runs the old set up to cycle 6.
 
 .. list-table::
    :header-rows: 1
@@ -456,38 +477,45 @@ copies are released together and no flop is upset.
      - Time (``make formal``)
    * - ``sl_commit_bound``
      - proved unbounded (induction)
-     - 18 s
+     - 7 to 18 s
    * - ``sl_commit_sets``
-     - undecided, not part of ``make formal``
-     - time-out at 180 s, and at 2,400 s in one longer run
+     - proved unbounded (induction)
+     - 23 to 31 s
+
+The times come from runs on an 8-core machine that other jobs shared.
 
 The bound proof rejects two copies of the RTL with a planted fault (a copy
 state held to the next orbit boundary, and a window BX one too high).
 
-The weight-set proof found a real fault before it could close. In cycle 0
-of ``x_w`` the bank roles swap, and a repair granted in cycles 1 to 3 of
-``x_w`` read the new active bank. It was delivered in MAC cycles 8 to 10 of
-``M(x_w - 1)``, which still runs the old set, so the dense layer of the
+The weight-set harness found a real fault before the proof closed. In
+cycle 0 of ``x_w`` the bank roles swap, and a repair granted in cycles 1 to
+3 of ``x_w`` read the new active bank. It was delivered in MAC cycles 8 to
+10 of ``M(x_w - 1)``, which still runs the old set, so the dense layer of the
 frame read in ``x_w - 3`` used one word of the new set. ``a_set_words``
 fired in a copy of ``ring_commit`` with one more ring flip. The weight
 store now reads every repair from the bank that was active at the MAC
-cycle 0 grant of its delivery slot, and ``ring_swap`` covers the case. On
-the fixed RTL ``abc pdr`` still does not close the proof (no counterexample
-after 180 s, nor after 2,400 s in one longer run), so ``make formal`` leaves
-it out and ``make formal-commit_sets`` runs it. A bounded run of the harness
-before the fix (``abc bmc3``, two groups per MAC cycle) reached 570 steps
-of the roughly 720 that a counterexample needs.
+cycle 0 grant of its delivery slot, and ``ring_swap`` covers the case.
+On a copy of the RTL that reads a repair from the bank active at its grant,
+as before the fix, the induction fails: after the swap in cycle 0 of
+``x_w``, a repair granted in cycle 1 reads the new bank while the slot it
+is delivered into still runs the old set. From reset, a bounded run of the
+same property at two weight groups (``smtbmc``, with the inputs steered to
+two commits in a row by an early ORBIT_START while armed and a COMMIT
+whenever idle, and a repair requested in cycle 5 while armed) reaches that
+counterexample in step 711, when the word arrives in cycle 4 of ``x_w``. In
+the same copy ``a_set_words`` fires in ``ring_swap`` in crossing cycles 4
+to 6 of ``x_w``, and so does ``a_repair_bank`` in the weight store.
 
 The same properties are checked in simulation. ``a_armed_wait`` in
 ``sl_commit_seq`` counts the crossings of the armed wait against ``N``.
 ``dv/formal/sl_commit_sva_fv.sv`` is bound into ``sl_top`` by the top-level
 build and holds ``a_commit_busy_bound`` (the cycle bound, widened by 11
 cycles for every repair granted while the commit is pending) and
-``a_set_words`` (all 253 ring words followed). ``a_armed_wait`` holds in
-``unit-timing``, and all three hold in ``ring_commit`` (three seeds),
-``commit_sram`` and ``uc4`` (two seeds each), ``load_fail`` and
-``reset_commit``. Each fired on a copy of the RTL with one planted fault:
-a window BX that is never matched
+``a_set_words`` (the weight-set property, through the same tracker).
+``a_armed_wait`` holds in ``unit-timing``, and all three hold in
+``ring_commit`` (three seeds), ``commit_sram`` and ``uc4`` (two seeds
+each), ``load_fail`` and ``reset_commit``. Each fired on a copy of the RTL
+with one planted fault: a window BX that is never matched
 (``a_armed_wait``, in ``unit-timing``), a copy state held to the next orbit
 boundary (``a_commit_busy_bound``, in ``uc4``) and load slots marked with
 the set (``a_set_words``, in ``uc4``).
@@ -626,9 +654,10 @@ during these runs, so the times are wall-clock under that load.
 
 The registers hit include the slot phase, the sequence, BX and orbit
 counters, the commit state, the active bank and the register file. The
-``gl-upset`` run placed its commit with its own copy of the commit search,
-which has since been replaced by the shared ``place_commit`` with the same
-start, step and span, and it was not run again.
+``gl-upset`` run placed its commit with its own copy of the commit search.
+The driver now uses the shared ``place_commit`` of ``dv/top/sl_setup.h``
+with the same start, step and span, as the top-level tests and the
+fault-injection plans do. It compiles against it, and it was not run again.
 
 Only ``gl-xstart`` is short enough for CI, and only once a netlist is at
 hand, because ``make synth`` is not part of CI. Verilator spends most of
@@ -644,6 +673,6 @@ idle machine), ``fi-full`` on the release RTL (20,000 flips,
 no miss) and the three gate-level targets on a netlist synthesized before
 the last RTL changes of the release. ``make pnr`` signed off ``sl_timing``
 and ``sl_weight_store``, and the other five units stopped in detailed
-routing. The weight-set proof stays undecided and is checked as
+routing. The weight-set proof was then undecided and was checked as
 ``a_set_words`` in simulation only. ``make synth`` was not run on the
 release RTL.

@@ -202,17 +202,6 @@ package sl_pkg;
     SlotSet1 = 2'd3
   } sl_slot_e;
 
-  // FRAME CONFIGURATION (shadow and active copies)
-  typedef struct packed {
-    logic [ShiftW-1:0]                 norm_scale;   // k
-    logic [ShiftW-1:0]                 conv_shift;
-    logic [ShiftW-1:0]                 dense_shift;
-    logic [NumConv-1:0][BiasW-1:0]     conv_bias;    // index 8t+k
-    logic [NumLatent-1:0][BiasW-1:0]   dense_bias;
-    logic [NumLatent-1:0][LatentW-1:0] latent_ref;
-    logic [ThreshW-1:0]                threshold;
-  } sl_fcfg_t;
-
   // PER-CROSSING CONTEXT (datapath)
   typedef struct packed {
     logic [BxW-1:0] tag;
@@ -227,28 +216,11 @@ package sl_pkg;
     logic [EnergyW-1:0] energy;
   } sl_ctx_t;
 
-  // UNIT BOUNDARY PAYLOADS (datapath)
-  typedef struct packed {
-    logic [NumLinks-1:0][LinkW-1:0] word;     // zero for lanes that read as zero
-    sl_ctx_t ctx;
-  } sl_aligned_t;
-
-  typedef struct packed {
-    logic [NumChannels-1:0][FeatW-1:0] feat;  // channel c = 16t + 4y + x
-    sl_ctx_t ctx;
-  } sl_feat_t;
-
-  typedef struct packed {
-    logic [NumLatent-1:0][DenseAccW-1:0] acc;  // signed dense accumulators
-    sl_ctx_t ctx;
-  } sl_acc_t;
-
-  // CONFIGURATION-SIZED TYPES
+  // PAYLOAD TYPES
   // A unit declares its payload ports as sl_types #(CFG)::<type>, so a
-  // reduced CFG resizes them. At SL_CFG they equal the sl_ types above, which
-  // the other units keep. They are not type parameters, and the package does
-  // not alias them, because Verilator 5.052 stops with an internal error on
-  // both.
+  // reduced CFG resizes them. They are not type parameters, and the package
+  // does not alias them, because Verilator 5.052 stops with an internal error
+  // on both.
   /* verilator lint_off DECLFILENAME */
   class sl_types #(
       parameter sl_cfg_t CFG = SL_CFG
@@ -322,19 +294,6 @@ package sl_pkg;
     logic             double_err;
     logic [WordW-1:0] rdata;
   } sl_wrsp_t;
-
-  // WEIGHT BUS (weight store to MAC array)
-  typedef struct packed {
-    logic [2:0]                                      valid;  // three copies
-    logic [2:0][GroupW-1:0]                          group;  // three copies
-    logic [SL_CFG.lanes_per_word-1:0][RingWordW-1:0] word;
-  } sl_wbus_t;
-
-  // RING REPAIR REQUEST (MAC array to weight store)
-  typedef struct packed {
-    logic valid;
-    logic [GroupW-1:0] group;
-  } sl_repair_t;
 
   // COMMIT HANDSHAKE (sl_timing and sl_weight_store, three copies of each pulse)
   typedef struct packed {

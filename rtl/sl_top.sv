@@ -261,16 +261,6 @@ module sl_top
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  // The weight store and slow control keep the package types of the default configuration.
-  initial begin
-    assert ($bits(fcfg_t) == $bits(sl_fcfg_t))
-    else $error("sl_top: fcfg differs from the slow-control port type");
-    assert ($bits(wbus_t) == $bits(sl_wbus_t))
-    else $error("sl_top: wbus differs from the weight-store port type");
-    assert ($bits(repair_t) == $bits(sl_repair_t))
-    else $error("sl_top: repair differs from the weight-store port type");
-  end
-
   a_strobe_period :
   assert property (@(posedge clk) disable iff (!rst_n)
     out_strobe |-> ##1 !out_strobe [* 10] ##1 out_strobe);

@@ -6,25 +6,26 @@ module sl_weight_store
     parameter type wreq_t = sl_wreq_t,
     parameter type wrsp_t = sl_wrsp_t
 ) (
-    input  logic                clk_i,
+    input  logic                          clk_i,
     /* verilator lint_off SYNCASYNCNET */
     // The submodule assertions use the resets as their disable condition.
-    input  logic          [2:0] rst_ni,
+    input  logic                    [2:0] rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    input  logic                rst_vote_ni,
-    input  sl_tick_t      [2:0] tick_i,
-    input  sl_repair_t          repair_i,
-    input  sl_store_cmd_t       store_cmd_i,
-    input  wreq_t               wreq_i,
-    output sl_wbus_t            wbus_o,
-    output sl_store_sts_t       store_sts_o,
-    output wrsp_t               wrsp_o,
-    output sl_evt_t             evt_o
+    input  logic                          rst_vote_ni,
+    input  sl_tick_t                [2:0] tick_i,
+    input  sl_types#(CFG)::repair_t       repair_i,
+    input  sl_store_cmd_t                 store_cmd_i,
+    input  wreq_t                         wreq_i,
+    output sl_types#(CFG)::wbus_t         wbus_o,
+    output sl_store_sts_t                 store_sts_o,
+    output wrsp_t                         wrsp_o,
+    output sl_evt_t                       evt_o
 );
 
   localparam int unsigned MacCycles = CFG.ring_depth;
   localparam int unsigned MacW = $clog2(MacCycles);
   localparam int unsigned Groups = CFG.wgroups;
+  localparam int unsigned GroupBits = $clog2(CFG.wgroups);
   localparam int unsigned LanesPerWord = CFG.lanes_per_word;
   localparam int unsigned BankAw = SramAw - 1;
   localparam int unsigned CodeW = WordW + sl_ecc_bits(WordW);
@@ -34,24 +35,24 @@ module sl_weight_store
 
   // PORT PIPELINE TYPES
   typedef struct packed {
-    logic              ce;
-    logic              we;
-    logic [SramAw-1:0] addr;
-    sl_store_op_e      op;
-    logic [GroupW-1:0] group;
-    logic              last;
+    logic                 ce;
+    logic                 we;
+    logic [SramAw-1:0]    addr;
+    sl_store_op_e         op;
+    logic [GroupBits-1:0] group;
+    logic                 last;
   } port_t;
 
   typedef struct packed {
     sl_store_op_e op;
-    logic [GroupW-1:0] group;
+    logic [GroupBits-1:0] group;
     logic last;
     logic [SramAw-1:0] addr;
   } result_t;
 
   typedef struct packed {
     logic valid;
-    logic [GroupW-1:0] group;
+    logic [GroupBits-1:0] group;
   } bus_t;
 
   typedef enum logic [1:0] {
@@ -204,12 +205,12 @@ module sl_weight_store
   logic repair_in;
   logic [RepairDelay-1:0] repair_valid_q;
   logic repair_mismatch;
-  logic [RepairDelay-1:0][GroupW-1:0] repair_group_q;
+  logic [RepairDelay-1:0][GroupBits-1:0] repair_group_q;
   logic repair_req;
-  logic [GroupW-1:0] repair_group;
+  logic [GroupBits-1:0] repair_group;
   logic [BankAw-1:0] repair_word;
 
-  assign repair_in = repair_i.valid && (repair_i.group < GroupW'(Groups)) && phase.run && init_done;
+  assign repair_in = repair_i.valid && (int'(repair_i.group) < Groups) && phase.run && init_done;
 
   /* verilator lint_off PINCONNECTEMPTY */
   // Only the voted value is used.
@@ -238,7 +239,7 @@ module sl_weight_store
   sl_store_op_e eng_op;
   logic eng_we;
   logic [SramAw-1:0] eng_addr;
-  logic [GroupW-1:0] eng_group;
+  logic [GroupBits-1:0] eng_group;
   logic eng_last;
   logic [CodeW-1:0] eng_wdata;
   logic eng_mismatch;
@@ -637,7 +638,7 @@ module sl_weight_store
   assert property (@(posedge clk_i) disable iff (rst_ni != 3'b111) wrsp_o.done |=> !wrsp_o.done);
   a_repair_group :
   assert property (@(posedge clk_i) disable iff (rst_ni != 3'b111)
-    repair_i.valid && phase.run |-> repair_i.group < GroupW'(Groups));
+    repair_i.valid && phase.run |-> int'(repair_i.group) < Groups);
   a_window_open :
   assert property (@(posedge clk_i) disable iff (rst_ni != 3'b111)
     grant_window |-> init_done && !load_live);
@@ -672,7 +673,7 @@ module sl_weight_store
   endfunction
 
   function automatic logic [BankAw-1:0] repair_target(input logic [CycleW-1:0] cyc,
-                                                      input logic [GroupW-1:0] group);
+                                                      input logic [GroupBits-1:0] group);
     return BankAw'(failed_mac(cyc)) * BankAw'(Groups) + BankAw'(group);
   endfunction
 

@@ -10,7 +10,7 @@ FI_BUILD_JOBS ?= 2
 FI_CI_FLIPS ?= 4000
 FI_FULL_FLIPS ?= 20000
 FI_RESET_FLIPS ?= 1000
-FI_RESTART_FLIPS ?= 700
+FI_RESTART_FLIPS ?= 1000
 FI_ARGS ?=
 FI_SOURCES := $(abspath dv/fi/sl_fi.cpp dv/top/sl_harness.cpp dv/model/sl_model.cpp)
 FI_SIM_F := $(if $(shell grep -s macros/sim.f rtl/sl.f),,-f rtl/macros/sim.f)
@@ -61,8 +61,9 @@ endef
 # Flips aimed at the six reset-synchronizer flops, from four crossings
 # before the first slot (rst_n still low) to the end of the setup. The first
 # 528 flips cover every bit in every cycle of the first eight crossings. The
-# restart stimulus does the same around a release in mid-run, after rst_n has
-# fallen at a drawn slot phase while frames flow.
+# restart stimulus does the same around a release in mid-run. There rst_n
+# falls eleven times while frames flow, once in every cycle of the slot, and
+# half of the later flips go next to a fall.
 define fi_reset_run
 	$(call fi_stimulus,reset,reset,$(FI_RESET_FLIPS),600)
 	$(call fi_stimulus,reset,restart,$(FI_RESTART_FLIPS),600)

@@ -149,9 +149,12 @@ bool build_plan(const Options& options, Plan* plan) {
   return true;
 }
 
-// Traffic with a loaded set, then rst_n asserted at a drawn slot phase and
-// the whole set-up again after the release. The release must bring back
-// frames that match the model, and the synchronizer flips go around it.
+// Traffic with a loaded set, then rst_n asserted once in every cycle of the
+// slot, in an order drawn from the seed. Between two resets a set is loaded
+// with the reset values of the registers and a bare COMMIT, and its frames
+// flow for a few crossings. After the last reset the whole set-up runs
+// again. Every release must bring back frames that match the model, and the
+// synchronizer flips go around the resets and releases.
 bool build_restart_plan(const Options& options, Plan* plan) {
   Segment& seg = plan->segment;
   const uint64_t seed = options.seed;
@@ -169,8 +172,30 @@ bool build_restart_plan(const Options& options, Plan* plan) {
   int steady = standard_setup(seg, setup);
   if (steady < 0) return false;
   seg.stim.crossings = steady + random.range(0, setup.orbit_len - 1);
-  seg.end_cycle = random.range(0, kSlotCycles - 1);
   plan->start = seg.stim.crossings - kRestartLead;
+
+  std::array<int, kSlotCycles> phases{};
+  for (int c = 0; c < kSlotCycles; c++) phases[c] = c;
+  for (int c = kSlotCycles - 1; c > 0; c--) std::swap(phases[c], phases[random.next() % (c + 1)]);
+  seg.end_cycle = phases[0];
+
+  // Short runs on a bare commit, each ended by the next reset
+  Setup bare;
+  bare.registers = false;
+  bare.orbit_len = 3564;
+  for (int k = 1; k < kSlotCycles; k++) {
+    Segment run;
+    run.reset_low = random.range(12, 40);
+    run.stim.links = seg.stim.links;
+    run.stim.data = seg.stim.data;
+    bare.weights = random_weights(seed * 7 + 20 + k);
+    if (standard_setup(run, bare) < 0) return false;
+    Model preview = run.preview();
+    if (!preview.problems().empty() || preview.commits().empty() || preview.commits()[0].first < 0) return false;
+    run.stim.crossings = preview.commits()[0].first + random.range(8, 40);
+    run.end_cycle = phases[k];
+    plan->after.push_back(run);
+  }
 
   Segment again;
   again.reset_low = random.range(12, 40);
@@ -754,6 +779,7 @@ struct Campaign {
   int copy_bank = -1;
   std::vector<std::pair<size_t, int64_t>> sync_bits;  // reset stimulus: flop and bit of every synchronizer bit
   int64_t window_from = 0;  // first cycle of the release window
+  std::vector<std::pair<int64_t, int64_t>> falls;  // restart stimulus: cycles around every fall of rst_n
 
   // Backdoor weight loads inside the replayed cycles, by campaign cycle
   std::map<int64_t, std::vector<const BackdoorWrite*>> backdoor;
@@ -800,7 +826,8 @@ struct Campaign {
     injection.index = index;
 
     // Reset stimulus: every synchronizer bit in every cycle of the release
-    // window, in that order, then random bits and cycles after it
+    // window, in that order, then random bits and cycles after it. In the
+    // restart stimulus every second one of these lands next to a fall of rst_n.
     if (!sync_bits.empty()) {
       const int64_t bits = static_cast<int64_t>(sync_bits.size());
       const int64_t window = release_cycles();
@@ -809,6 +836,10 @@ struct Campaign {
       injection.bit = sync_bits[size_t(pick)].second;
       int64_t cycle = int64_t(random.next() % uint64_t(span_cycles - window));
       if (cycle >= window_from) cycle += window;
+      if (!falls.empty() && index % 2) {
+        const auto& fall = falls[random.next() % falls.size()];
+        cycle = fall.first + int64_t(random.next() % uint64_t(fall.second - fall.first));
+      }
       injection.cycle = index < bits * window ? window_from + index / bits : cycle;
       return injection;
     }
@@ -1127,9 +1158,22 @@ int main(int argc, char** argv) {
     campaign.areas.push_back(
         {restart ? "reset synchronizers, mid-run release" : "reset synchronizers, release", {"sl_top.u_rst_gen."},
          {{from, from + window}}});
-    campaign.areas.push_back({restart ? "reset synchronizers, around the mid-run reset" : "reset synchronizers, running",
+    campaign.areas.push_back({restart ? "reset synchronizers, around the mid-run resets" : "reset synchronizers, running",
                               {"sl_top.u_rst_gen."},
                               {{origin, from}, {from + window, origin + campaign.span_cycles}}});
+
+    // Two crossings before every fall of rst_n to one after it
+    if (restart) {
+      for (size_t k = 0; k < plan.after.size(); k++) {
+        const Segment& ended = k == 0 ? plan.segment : plan.after[k - 1];
+        const int64_t c0 = k == 0 ? -origin : campaign.golden.segment_c0[k - 1];
+        const int64_t fall = c0 + int64_t(ended.stim.crossings) * kSlotCycles + ended.end_cycle;
+        campaign.falls.push_back({fall - 2 * kSlotCycles, fall + kSlotCycles});
+      }
+      Area around{"reset synchronizers, falls of rst_n", {"sl_top.u_rst_gen."}, {}};
+      for (const auto& [first, last] : campaign.falls) around.times.push_back({origin + first, origin + last});
+      campaign.areas.push_back(around);
+    }
   }
   for (Area& area : campaign.areas) {
     for (size_t f : table.injectable) {

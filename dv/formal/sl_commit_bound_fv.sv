@@ -56,7 +56,7 @@ module sl_commit_bound_fv
       .init_done_o  (init_done),
       .bus_valid_o  (),
       .bus_group_o  (),
-      .bus_bank_o   ()
+      .port_bank_o  ()
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
@@ -225,18 +225,16 @@ module sl_commit_bound_fv
     end
 
     // Invariants
-    // They make the bound provable by induction and are proved with it.
+    // With those of the environment they make the bound provable by induction,
+    // and they are proved with it.
     if (started && rst_ni) begin
       assert (tcfg.orbit_len >= BxW'(SL_CFG.min_orbit) && tcfg.align >= AlignW'(1));
       assert (u_env.u_store.repair_valid_q == '0);
       assert (!u_env.u_store.repair_req);
-      if (state == CommitIdle) assert (eng inside {EngInit, EngIdle});
       if (state inside {CommitCheck, CommitArmed}) begin
         assert (!cmt_switched && !cmt_load_seen && !cmt_copy_seen && !cmt_point_seen);
       end
       if (state == CommitLoad) assert (!cmt_point_seen && !cmt_copy_seen);
-      if (cpulse_swap) assert (state == CommitLoad && eng == EngIdle);
-      if (cpulse_check) assert (state == CommitCheck && eng == EngIdle && cmt_check_started);
       if (state == CommitLoad && eng inside {EngIdle, EngLoadWait, EngLoad})
         assert (!cmt_load_seen);
 
@@ -270,17 +268,7 @@ module sl_commit_bound_fv
       if (eng == EngIdle && pending) begin
         assert (!(rop inside {StoreOpLoad, StoreOpCopyRead}) || lpulse_load_fail || !(state inside {CommitLoad}));
       end
-      if (lpulse_copy_done || lpulse_check_done || lpulse_check_fail || lpulse_load_fail) begin
-        assert (eng == EngIdle);
-      end
-      if (lpulse_load_done) assert (eng == EngCopyRead && count == '0);
-      if (lpulse_check_done || lpulse_check_fail)
-        assert (state == CommitCheck && cmt_check_started);
-      if (lpulse_load_done || lpulse_load_fail) assert (state == CommitLoad);
-      if (lpulse_copy_done) assert (state inside {CommitLoad, CommitSwitch, CommitCopy});
-      if (cmt_copy_seen && state inside {CommitLoad, CommitSwitch, CommitCopy})
-        assert (eng == EngIdle);
-      if (eng == EngInit) assert (state inside {CommitIdle, CommitCheck} && !cmt_check_started);
+      if (lpulse_load_done) assert (count == '0);
       if (eng == EngInit) assert (busy_q == '0);
       if (state == CommitCheck && !cmt_check_started) assert (busy_q == '0);
       if (eng == EngCheck) begin
@@ -322,9 +310,6 @@ module sl_commit_bound_fv
       if (state inside {CommitSwitch, CommitCopy}) assert (cmt_switched && cmt_load_seen);
       if (state == CommitSwitch || (state == CommitCopy && !cmt_point_seen)) begin
         assert (eng inside {EngCopyRead, EngCopyWait, EngCopyWrite});
-      end
-      if (state inside {CommitSwitch, CommitCopy} && eng == EngIdle) begin
-        assert (cmt_copy_seen || lpulse_copy_done);
       end
       if (state inside {CommitLoad, CommitSwitch, CommitCopy}) begin
         assert (xw_cycles_q == PhaseW'(SlotCycles) * xw_crossings_q + PhaseW'(cyc));

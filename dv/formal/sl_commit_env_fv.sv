@@ -2,61 +2,35 @@
 module sl_commit_env_fv
   import sl_pkg::*;
 #(
-    parameter int unsigned GROUPS = SL_CFG.wgroups
+    parameter sl_cfg_t CFG = SL_CFG,
+    localparam int unsigned GroupBits = $clog2(CFG.wgroups)
 ) (
-    input  logic                    clk_i,
-    input  logic                    rst_ni,
-    input  logic                    bx_marker_i,
-    input  sl_cmd_e                 cmd_i,
-    input  logic                    commit_req_i,
-    input  sl_tcfg_t                tcfg_shadow_i,
-    input  sl_repair_t              repair_i,
-    output logic       [CycleW-1:0] cyc_o,
-    output logic                    run_o,
-    output logic                    boundary_o,
-    output logic       [   BxW-1:0] bx_o,
-    output logic       [   BxW-1:0] bx_next_o,
-    output logic                    orbit_error_o,
-    output sl_tcfg_t                tcfg_o,
-    output sl_slot_e                slot_o,         // voted
-    output logic                    cfg_switch_o,   // voted
-    output sl_commit_e              commit_o,
-    output logic                    pending_o,      // voted
-    output logic                    active_bank_o,  // voted
-    output logic                    init_done_o,    // voted
-    output logic                    bus_valid_o,    // voted
-    output logic       [GroupW-1:0] bus_group_o,    // voted
-    output logic                    bus_bank_o      // bank of the word on the bus
+    input  logic                                    clk_i,
+    input  logic                                    rst_ni,
+    input  logic                                    bx_marker_i,
+    input  sl_cmd_e                                 cmd_i,
+    input  logic                                    commit_req_i,
+    input  sl_tcfg_t                                tcfg_shadow_i,
+    input  sl_types#(CFG)::repair_t                 repair_i,
+    output logic                    [   CycleW-1:0] cyc_o,
+    output logic                                    run_o,
+    output logic                                    boundary_o,
+    output logic                    [      BxW-1:0] bx_o,
+    output logic                    [      BxW-1:0] bx_next_o,
+    output logic                                    orbit_error_o,
+    output sl_tcfg_t                                tcfg_o,
+    output sl_slot_e                                slot_o,         // voted
+    output logic                                    cfg_switch_o,   // voted
+    output sl_commit_e                              commit_o,
+    output logic                                    pending_o,      // voted
+    output logic                                    active_bank_o,  // voted
+    output logic                                    init_done_o,    // voted
+    output logic                                    bus_valid_o,    // voted
+    output logic                    [GroupBits-1:0] bus_group_o,    // voted
+    output logic                                    port_bank_o     // bank bit of the port address
 );
 
-  localparam sl_cfg_t Cfg = '{
-      num_links: SL_CFG.num_links,
-      chan_per_link: SL_CFG.chan_per_link,
-      num_out_links: SL_CFG.num_out_links,
-      slot_cycles: SL_CFG.slot_cycles,
-      seq_w: SL_CFG.seq_w,
-      bx_w: SL_CFG.bx_w,
-      orbit_w: SL_CFG.orbit_w,
-      hist_depth: SL_CFG.hist_depth,
-      stamp_w: SL_CFG.stamp_w,
-      num_tiles: SL_CFG.num_tiles,
-      num_filters: SL_CFG.num_filters,
-      num_latent: SL_CFG.num_latent,
-      num_lanes: SL_CFG.num_lanes,
-      ring_depth: SL_CFG.ring_depth,
-      conv_cycles: SL_CFG.conv_cycles,
-      dense_width: SL_CFG.dense_width,
-      lanes_per_word: SL_CFG.lanes_per_word,
-      wgroups: GROUPS,
-      bank_words: GROUPS * SL_CFG.ring_depth,
-      sram_words: SL_CFG.sram_words,
-      reload_window: SL_CFG.reload_window,
-      min_orbit: SL_CFG.min_orbit,
-      pipe_depth: SL_CFG.pipe_depth,
-      warmup: SL_CFG.warmup
-  };
   localparam int unsigned BankAw = SramAw - 1;
-  localparam logic [GroupW-1:0] LastGroup = GroupW'(GROUPS - 1);
   localparam logic [CycleW-1:0] CycFirst = '0;
   localparam logic [CycleW-1:0] CycWrite = 4'd8;
   localparam logic [2:0] SwitchStart = 3'd5;
@@ -73,14 +47,14 @@ module sl_commit_env_fv
   logic [2:0] pointuse_done;
   sl_store_cmd_t store_cmd;
   sl_store_sts_t store_sts;
-  sl_wbus_t wbus;
+  sl_types #(CFG)::wbus_t wbus;
   sl_wrsp_t wrsp;
   sl_evt_t evt_store;
 
   // TIMEBASE
   /* verilator lint_off PINCONNECTEMPTY */
   sl_slot_count #(
-      .CFG(Cfg)
+      .CFG(CFG)
   ) u_count (
       .clk_i        (clk_i),
       .rst_ni       ({3{rst_ni}}),
@@ -110,7 +84,7 @@ module sl_commit_env_fv
 
   // COMMIT SEQUENCER
   sl_commit_seq #(
-      .CFG(Cfg)
+      .CFG(CFG)
   ) u_commit (
       .clk_i          (clk_i),
       .rst_ni         ({3{rst_ni}}),
@@ -139,7 +113,7 @@ module sl_commit_env_fv
   // The weight window stays idle, because a window access is served only
   // while the loader is idle and below it in priority.
   sl_weight_store #(
-      .CFG(Cfg)
+      .CFG(CFG)
   ) u_store (
       .clk_i      (clk_i),
       .rst_ni     ({3{rst_ni}}),
@@ -186,15 +160,7 @@ module sl_commit_env_fv
   assign bus_valid_o = majority(wbus.valid);
   assign bus_group_o = (wbus.group[0] == wbus.group[1]) ? wbus.group[0] : wbus.group[2];
 
-  // BANK OF THE BUS WORD
-  // Taken from the SRAM address in the port register. The word reaches the
-  // bus two cycles later, through the data stage and the bus register.
-  logic read_bank_q;
-
-  always_ff @(posedge clk_i) begin
-    read_bank_q <= u_store.port_q.addr[BankAw];
-    bus_bank_o  <= read_bank_q;
-  end
+  assign port_bank_o = u_store.port_q.addr[BankAw];
 
   // ENVIRONMENT
   // The register file validates a commit and refuses shadow writes while one
@@ -209,9 +175,99 @@ module sl_commit_env_fv
     assume (tcfg_shadow_i.latency >= LatencyW'(8) && tcfg_shadow_i.latency <= LatencyW'(16));
     assume (tcfg_shadow_i.align >= AlignW'(1));
     assume (LatencyW'(tcfg_shadow_i.align) + LatencyW'(5) <= tcfg_shadow_i.latency);
-    assume (tcfg_shadow_i.orbit_len >= BxW'(SL_CFG.min_orbit));
+    assume (tcfg_shadow_i.orbit_len >= BxW'(CFG.min_orbit));
     if (started && pending_o) assume (tcfg_shadow_i == shadow_q);
-    if (repair_i.valid) assume (repair_i.group <= LastGroup);
+    if (repair_i.valid) assume (int'(repair_i.group) < CFG.wgroups);
+  end
+
+  // SEQUENCER AND LOADER INVARIANTS
+  // Both commit proofs need them for induction. They hold with or without
+  // ring repairs and at any number of weight groups.
+  localparam int unsigned ProgressW = $clog2(CFG.wgroups + 1);
+
+  typedef enum logic [2:0] {
+    EngInit,
+    EngIdle,
+    EngCheck,
+    EngLoadWait,
+    EngLoad,
+    EngCopyRead,
+    EngCopyWait,
+    EngCopyWrite
+  } eng_e;
+
+  eng_e eng;
+  logic check_started;
+  logic load_seen;
+  logic copy_seen;
+  logic check_pulse;
+  logic swap_pulse;
+  logic check_done_pulse;
+  logic check_fail_pulse;
+  logic load_done_pulse;
+  logic load_fail_pulse;
+  logic copy_done_pulse;
+
+  assign eng = eng_e'(u_store.u_loader.eng_q.state);
+  assign check_started = u_commit.commit_q.check_started;
+  assign load_seen = u_commit.commit_q.load_seen;
+  assign copy_seen = u_commit.commit_q.copy_seen;
+  assign check_pulse = u_commit.pulse_q.check;
+  assign swap_pulse = u_commit.pulse_q.swap;
+  assign check_done_pulse = u_store.u_loader.pulse_copies[0].check_done;
+  assign check_fail_pulse = u_store.u_loader.pulse_copies[0].check_fail;
+  assign load_done_pulse = u_store.u_loader.pulse_copies[0].load_done;
+  assign load_fail_pulse = u_store.u_loader.pulse_copies[0].load_fail;
+  assign copy_done_pulse = u_store.u_loader.pulse_copies[0].copy_done;
+
+  always_ff @(posedge clk_i) begin
+    if (started && rst_ni) begin
+      assert (cyc_o <= CycleW'(CFG.slot_cycles - 1));
+      if (commit_o inside {CommitLoad, CommitSwitch, CommitCopy}) assert (run_o);
+      for (int unsigned m = 0; m < CFG.ring_depth; m++) begin
+        assert (u_store.u_loader.eng_q.progress[m] <= ProgressW'(CFG.wgroups));
+      end
+
+      // Check
+      if (commit_o == CommitIdle) assert (eng inside {EngInit, EngIdle});
+      if (eng == EngInit) assert (commit_o inside {CommitIdle, CommitCheck} && !check_started);
+      if (eng == EngCheck) assert (commit_o == CommitCheck && check_started);
+      if (check_pulse) assert (commit_o == CommitCheck && eng == EngIdle && check_started);
+      if (check_done_pulse || check_fail_pulse) assert (commit_o == CommitCheck && check_started);
+      if (commit_o == CommitCheck && check_started && eng == EngIdle) begin
+        assert (check_pulse || check_done_pulse || check_fail_pulse);
+      end
+      if (commit_o inside {CommitCheck, CommitArmed}) assert (!load_seen && !copy_seen);
+      if (commit_o == CommitArmed) begin
+        assert (eng == EngIdle && !check_pulse && !swap_pulse);
+        assert (!check_done_pulse && !check_fail_pulse && !load_done_pulse && !load_fail_pulse &&
+                !copy_done_pulse);
+      end
+
+      // Load and copy
+      if (swap_pulse) assert (commit_o == CommitLoad && eng == EngIdle);
+      if (eng inside {EngLoadWait, EngLoad}) begin
+        assert (commit_o == CommitLoad && !load_seen && !load_done_pulse);
+      end
+      if (load_done_pulse) assert (commit_o == CommitLoad && eng == EngCopyRead);
+      if (load_fail_pulse) assert (commit_o == CommitLoad);
+      if (copy_done_pulse || check_done_pulse || check_fail_pulse || load_fail_pulse) begin
+        assert (eng == EngIdle);
+      end
+      if (copy_done_pulse || eng inside {EngCopyRead, EngCopyWait, EngCopyWrite}) begin
+        assert (commit_o inside {CommitLoad, CommitSwitch, CommitCopy} &&
+                (load_seen || load_done_pulse));
+      end
+      if (copy_seen && commit_o inside {CommitLoad, CommitSwitch, CommitCopy}) begin
+        assert (eng == EngIdle);
+      end
+      if (commit_o == CommitLoad && eng == EngIdle) begin
+        assert (swap_pulse || load_fail_pulse || (load_seen && (copy_seen || copy_done_pulse)));
+      end
+      if (commit_o inside {CommitSwitch, CommitCopy}) begin
+        assert (load_seen && (eng != EngIdle || copy_seen || copy_done_pulse));
+      end
+    end
   end
 `endif
 

@@ -2,7 +2,8 @@
 module sl_commit_sva_fv
   import sl_pkg::*;
 #(
-    parameter sl_cfg_t CFG = SL_CFG
+    parameter sl_cfg_t CFG = SL_CFG,
+    localparam int unsigned GroupBits = $clog2(CFG.wgroups)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -14,12 +15,11 @@ module sl_commit_sva_fv
     input logic [2:0] pending_i,
     input sl_store_sts_t store_sts_i,
     input logic [2:0] bus_valid_i,
-    input logic [2:0][GroupW-1:0] bus_group_i,
+    input logic [2:0][GroupBits-1:0] bus_group_i,
     input logic port_bank_i,  // bank bit of the address in the port register
     input logic repair_grant_i
 );
 
-  localparam int unsigned Depth = CFG.ring_depth;
   localparam int unsigned Groups = CFG.wgroups;
   localparam int unsigned BankWords = CFG.bank_words;
   localparam int unsigned SlotCycles = CFG.slot_cycles;
@@ -35,7 +35,7 @@ module sl_commit_sva_fv
   logic active_bank;
   logic cfg_switch;
   logic bus_valid;
-  logic [GroupW-1:0] bus_group;
+  logic [GroupBits-1:0] bus_group;
   sl_slot_e slot;
 
   assign pending = majority(pending_i);
@@ -71,63 +71,32 @@ module sl_commit_sva_fv
     end
   end
 
-  // RING WORD PROVENANCE
-  // Every ring word is reduced to the SRAM bank it was read from, indexed by
-  // the crossing cycle in which it is at the ring head.
-  logic read_bank_q;
-  logic bus_bank_q;
-  logic [Depth-1:0][Groups-1:0] written_q;
-  logic [Depth-1:0][Groups-1:0] bank_q;
-
-  always_ff @(posedge clk_i) begin
-    read_bank_q <= port_bank_i;
-    bus_bank_q  <= read_bank_q;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      written_q <= '0;
-      bank_q <= '0;
-    end else if (run_i && bus_valid && bus_group < GroupW'(Groups)) begin
-      written_q[cyc_i][bus_group] <= 1'b1;
-      bank_q[cyc_i][bus_group] <= bus_bank_q;
-    end
-  end
-
-  // SET OF THE SLOT
-  logic set_bank_q;
-  sl_slot_e label_q;
+  // WEIGHT SETS
   sl_slot_e label;
   logic marked;
   logic words_of_set;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      set_bank_q <= 1'b0;
-      label_q <= SlotUnloaded;
-    end else begin
-      if (cfg_switch) begin
-        set_bank_q <= active_bank;
-      end
-      if (cyc_i == CycMac0) begin
-        label_q <= slot;
-      end
-    end
-  end
-
-  assign label  = (cyc_i == CycMac0) ? slot : label_q;
-  assign marked = run_i && label inside {SlotSet0, SlotSet1};
-
-  always_comb begin
-    words_of_set = 1'b1;
-    for (int unsigned q = 0; q < Groups; q++) begin
-      if (bus_valid && bus_group == GroupW'(q)) begin
-        words_of_set &= bus_bank_q == set_bank_q;
-      end else begin
-        words_of_set &= written_q[cyc_i][q] && bank_q[cyc_i][q] == set_bank_q;
-      end
-    end
-  end
+  /* verilator lint_off PINCONNECTEMPTY */
+  sl_set_track_fv #(
+      .CFG(CFG)
+  ) u_track (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .cyc_i         (cyc_i),
+      .run_i         (run_i),
+      .slot_i        (slot),
+      .cfg_switch_i  (cfg_switch),
+      .active_bank_i (active_bank),
+      .bus_valid_i   (bus_valid),
+      .bus_group_i   (bus_group),
+      .port_bank_i   (port_bank_i),
+      .bus_bank_o    (),
+      .set_bank_o    (),
+      .label_o       (label),
+      .marked_o      (marked),
+      .words_of_set_o(words_of_set)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // ASSERTIONS
   a_commit_busy_bound :

@@ -2,14 +2,14 @@
 module sl_store_port_fv
   import sl_pkg::*;
 (
-    input logic                    clk_i,
-    input logic                    rst_ni,
-    input logic       [CycleW-1:0] cyc_i,
-    input logic                    run_i,
-    input sl_repair_t              repair_i,
-    input logic                    check_i,
-    input logic                    swap_i,
-    input sl_wreq_t                wreq_i
+    input logic                                    clk_i,
+    input logic                                    rst_ni,
+    input logic                       [CycleW-1:0] cyc_i,
+    input logic                                    run_i,
+    input sl_types#(SL_CFG)::repair_t              repair_i,
+    input logic                                    check_i,
+    input logic                                    swap_i,
+    input sl_wreq_t                                wreq_i
 );
 
   localparam int unsigned SlotCycles = SL_CFG.slot_cycles;
@@ -59,7 +59,7 @@ module sl_store_port_fv
 
   sl_tick_t [2:0] tick;
   sl_store_cmd_t store_cmd;
-  sl_wbus_t wbus;
+  sl_types #(SL_CFG)::wbus_t wbus;
   sl_store_sts_t sts;
   sl_wrsp_t wrsp;
   logic active;

@@ -466,33 +466,62 @@ int Model::pending_state(int lo, int hi) const {
 }
 
 // WEIGHT SRAM UPSETS
+// A flip or backdoor word written in cycle 3 of a crossing is met by every
+// read granted from cycle 2 on, because a read takes the word at the end of
+// the cycle after its grant.
+namespace {
+
+constexpr int64_t kNever = INT64_MAX / 4;
+constexpr int kScrubBound = 160;  // crossings by which the model takes a single error as written back
+
+int64_t cycle_of(int x) { return int64_t(x) * kSlotCycles; }
+
+int crossing_at(int64_t cycle) {
+  if (cycle >= kNever) return INT_MAX / 2;
+  return static_cast<int>(cycle >= 0 ? cycle / kSlotCycles : -((-cycle + kSlotCycles - 1) / kSlotCycles));
+}
+
+int64_t overlap(int64_t a_lo, int64_t a_hi, int64_t b_lo, int64_t b_hi) {
+  return std::max<int64_t>(0, std::min(a_hi, b_hi) - std::max(a_lo, b_lo) + 1);
+}
+
+}  // namespace
+
 int Model::upset_kind(int address) const {
   auto it = upsets_.find(address);
   return it == upsets_.end() ? 0 : std::min<int>(2, static_cast<int>(it->second.size()));
 }
 
-void Model::clear_upset(int address, int x) {
-  int kind = upset_kind(address);
-  if (kind == 1) counter_span(kCntSramSingle, upset_since_[address], x, 0, 1);
-  if (kind == 2) counter_span(kCntSramDouble, upset_since_[address], x, 0, 0xFFFF);
+void Model::clear_upset(int address, int64_t lo, int64_t hi) {
+  auto open = open_life_.find(address);
+  if (open != open_life_.end()) {
+    lives_[open->second].end_lo = lo;
+    lives_[open->second].end_hi = hi;
+    open_life_.erase(open);
+  }
   upsets_.erase(address);
-  upset_since_.erase(address);
 }
 
-// A read that meets a single error may come before or after the scrubber's
-// write-back, so it adds at most one count. A double error is never repaired.
-void Model::read_upset(int address, int lo, int hi) {
-  int kind = upset_kind(address);
-  if (kind == 1) counter_span(kCntSramSingle, lo, hi, 0, 1);
-  if (kind == 2) counter_span(kCntSramDouble, lo, hi, 1, 1);
+void Model::read_upset(int address, int64_t lo, int64_t hi) {
+  for (const SramFlip& flip : stim_.sram_flips) {
+    if (flip.address == address) {
+      sram_reads_.push_back({address, lo, hi});
+      return;
+    }
+  }
+}
+
+void Model::use_port(int64_t lo, int64_t hi, int length, bool certain) {
+  if (length > 0) port_uses_.push_back({lo, hi, length, certain});
 }
 
 void Model::flip_sram(const SramFlip& flip, int x) {
   int kind = upset_kind(flip.address);
-  if (kind == 1 && upset_since_[flip.address] != x) note("second upset in an SRAM word the scrubber may have corrected");
+  if (kind == 1 && lives_[open_life_[flip.address]].flip != x)
+    note("second upset in an SRAM word the scrubber may have corrected");
   std::vector<int> bits = upsets_[flip.address];
-  int since = upset_since_.count(flip.address) ? upset_since_[flip.address] : x;
-  clear_upset(flip.address, since);
+  const int64_t at = cycle_of(x) + 2;
+  clear_upset(flip.address, at, at);
   auto it = std::find(bits.begin(), bits.end(), flip.bit);
   if (it != bits.end()) {
     bits.erase(it);
@@ -502,7 +531,8 @@ void Model::flip_sram(const SramFlip& flip, int x) {
   if (bits.size() > 2) note("three upsets in one SRAM word");
   if (bits.empty()) return;
   upsets_[flip.address] = bits;
-  upset_since_[flip.address] = x;
+  open_life_[flip.address] = static_cast<int>(lives_.size());
+  lives_.push_back({flip.address, std::min<int>(2, static_cast<int>(bits.size())), x, at, kNever, kNever});
 
   // Upsets under a running check, load or copy are not predicted
   int bank = flip.address >> 8;
@@ -515,17 +545,210 @@ void Model::flip_sram(const SramFlip& flip, int x) {
   }
 }
 
-void Model::scrub(int x) {
-  for (auto it = upsets_.begin(); it != upsets_.end();) {
-    int since = upset_since_[it->first];
-    if (it->second.size() == 1 && x >= since + kScrubCrossings) {
-      counter_span(kCntSramSingle, since, since + kScrubCrossings, 1, 1);
-      upset_since_.erase(it->first);
-      it = upsets_.erase(it);
+// The control path takes a single error as written back kScrubBound
+// crossings after its flip. sram_counts() checks that the scrubber has
+// written it back by then.
+void Model::drop_scrubbed(int x) {
+  for (auto it = open_life_.begin(); it != open_life_.end();) {
+    UpsetLife& life = lives_[it->second];
+    if (life.kind == 1 && x >= life.flip + kScrubBound) {
+      life.end_lo = kNever;
+      life.end_hi = kNever;
+      upsets_.erase(it->first);
+      it = open_life_.erase(it);
     } else {
       ++it;
     }
   }
+}
+
+// LOADER
+// Word 23m + q is read in MAC cycle m of load slot q, granted in cycle 4 + m
+// of x_w + q. A repair granted in that cycle puts every later word of MAC
+// cycle m one slot back. A double error ends the load, and the slot state
+// decided at the next crossing boundary after the failed read is unloaded.
+void Model::load_schedule(CommitRecord& rec, int x) {
+  const size_t index = static_cast<size_t>(&rec - commits_.data());
+  if (load_end_.size() < commits_.size()) load_end_.resize(commits_.size(), -1);
+  const int active = active_bank_ ? 1 : 0;
+  std::array<int, kMacCycles> progress{};
+  int64_t fail_at = kNever;
+  int64_t last = -1;
+  int read = 0;
+  for (int k = 0; read < kBankWords && k < 4 * kBankWords; k++) {
+    for (int m = 0; m < kMacCycles; m++) {
+      const int64_t t = cycle_of(x + k) + 4 + m;
+      if (progress[m] == kGroups || repair_grants_.count(t) || t > fail_at + 2) continue;
+      int address = active * 256 + kGroups * m + progress[m]++;
+      read++;
+      if (upset_kind(address) == 2 && fail_at == kNever) fail_at = t;
+      read_upset(address, t, t);
+      use_port(t, t, 1);
+      last = t;
+    }
+    if (fail_at != kNever && cycle_of(x + k + 1) > fail_at + 2) break;
+  }
+  load_end_[index] = last;
+  rec.load_done = crossing_at(last + 4) + 1;
+  if (fail_at != kNever) {
+    rec.failed = crossing_at(fail_at + 3) + 1;
+    rec.load_done = -1;
+    rec.pending_end_lo = rec.failed;
+    rec.pending_end_hi = rec.failed + 2;
+    error_event(rec.failed, rec.failed + 2, kErrLoadFail);
+  }
+}
+
+// The copy reads word i of the new active bank four cycles apart from the
+// fifth cycle after the last loader read, and writes it three cycles later.
+void Model::copy_bank(const CommitRecord& rec) {
+  const size_t index = static_cast<size_t>(&rec - commits_.data());
+  const int64_t last = index < load_end_.size() ? load_end_[index] : -1;
+  const int active = active_bank_ ? 1 : 0;
+  for (int w = 0; w < kBankWords; w++) {
+    const int64_t read = last + 4 + 4 * w;
+    if (upset_kind(active * 256 + w) == 2) note("double error in the active bank during the copy");
+    read_upset(active * 256 + w, read, read);
+    clear_upset((1 - active) * 256 + w, read + 4, read + 4);
+    use_port(read, read, 1);
+    use_port(read + 3, read + 3, 1);
+  }
+  bank_[1 - active] = bank_[active];
+}
+
+// SCRUBBER
+// The scrubber reads one address in every cycle that no other requester
+// takes, so the reads of one address are 512 such cycles apart. Its phase
+// follows the landing of every COMMIT and window access, which is known only
+// to a range, so each read is predicted to within one sweep. Cycles that the
+// scrubber may lose, uncertain in time or count, are taken in full by the
+// slowest bound and not at all by the fastest.
+int64_t Model::free_cycles(int64_t from, int64_t to, bool most) const {
+  from = std::max(from, scrub_start_[most ? 0 : 1]);
+  if (to < from) return 0;
+  auto busy_below = [&](int64_t t) {
+    auto it = std::upper_bound(busy_.begin(), busy_.end(), std::make_pair(t, kNever));
+    if (it == busy_.begin()) return int64_t(0);
+    size_t k = static_cast<size_t>(it - busy_.begin()) - 1;
+    return busy_before_[k] + std::min(t, busy_[k].second) - busy_[k].first;
+  };
+  int64_t count = to - from + 1 - (busy_below(to + 1) - busy_below(from));
+  for (const PortUse& use : port_uses_) {
+    if (use.lo == use.hi && use.certain) continue;
+    if (most) {
+      if (use.certain) count -= overlap(from, to, use.hi, use.lo + use.length - 1);
+    } else {
+      count -= std::min<int64_t>(use.length, overlap(from, to, use.lo, use.hi + use.length - 1));
+    }
+  }
+  return std::max<int64_t>(0, count);
+}
+
+// First cycle by which count free cycles have passed from a cycle on
+int64_t Model::reach(int64_t from, int64_t count, bool most) const {
+  if (free_cycles(from, end_cycle_, most) < count) return kNever;
+  int64_t lo = from;
+  int64_t hi = end_cycle_;
+  while (lo < hi) {
+    int64_t mid = lo + (hi - lo) / 2;
+    if (free_cycles(from, mid, most) >= count) {
+      hi = mid;
+    } else {
+      lo = mid + 1;
+    }
+  }
+  return lo;
+}
+
+// Counts of counters 7 and 8. A scrub read that finds a single error is
+// followed by two cycles without a scrub read and then by the write-back, in
+// the first free cycle. A double error is counted at every scrub read. Every
+// other read counts an error it meets before the word is rewritten. Counts
+// fall at the data stage, two cycles after the grant.
+void Model::sram_counts() {
+  if (lives_.empty()) return;
+  std::vector<std::pair<int64_t, int64_t>> known;
+  for (const auto& entry : repair_grants_) use_port(entry.first, entry.first, 1);
+  for (const PortUse& use : port_uses_) {
+    if (use.lo == use.hi && use.certain) known.push_back({use.lo, use.lo + use.length});
+  }
+  std::sort(known.begin(), known.end());
+  for (const auto& span : known) {
+    if (!busy_.empty() && span.first <= busy_.back().second) {
+      busy_.back().second = std::max(busy_.back().second, span.second);
+    } else {
+      busy_.push_back(span);
+    }
+  }
+  int64_t before = 0;
+  for (const auto& span : busy_) {
+    busy_before_.push_back(before);
+    before += span.second - span.first;
+  }
+  for (const UpsetLife& life : lives_) {
+    if (life.kind == 1) use_port(life.since, cycle_of(life.flip + kScrubBound), 3, false);
+  }
+  use_port(scrub_start_[1] + 7, scrub_start_[1] + 7, kBankWords, false);  // repairs of power-up ring words
+
+  // Repair reads, from the bank of the slot they are delivered into
+  for (const auto& entry : repair_grants_) {
+    int slot = crossing_at(entry.first);
+    if (slot < 0 || slot >= timebase_size()) continue;
+    int lane = entry.second;
+    int m = static_cast<int>(entry.first - cycle_of(slot) - 4);
+    read_upset((timebase_[slot].active_bank ? 256 : 0) + kGroups * m + lane / 10, entry.first, entry.first);
+  }
+
+  for (UpsetLife& life : lives_) {
+    const bool bounded = life.end_lo == kNever && life.kind == 1;
+    int64_t end_lo = life.end_lo;
+    int64_t end_hi = life.end_hi;
+    if (life.kind == 1) {
+      int64_t first = reach(life.since, 1, true);
+      int64_t last = reach(life.since, kSramWords, false);
+      if (first < end_hi) {
+        counter_span(kCntSramSingle, crossing_at(first + 2), crossing_at(std::min(last, end_hi) + 2),
+                     last < end_lo ? 1 : 0, 1);
+        life.back_lo = first + 4;
+        life.back_hi = last >= kNever ? kNever : reach(last + 3, 1, false) + 1;
+        if (bounded && life.back_hi > cycle_of(life.flip + kScrubBound))
+          note("single SRAM error of crossing " + std::to_string(life.flip) + " may be written back after " +
+               std::to_string(kScrubBound) + " crossings");
+        end_lo = std::min(end_lo, life.back_lo);
+        end_hi = std::min(end_hi, life.back_hi);
+      }
+    } else {
+      for (int64_t k = 0; k < kNever; k++) {
+        int64_t first = reach(life.since, kSramWords * k + 1, true);
+        if (first >= end_hi || first >= kNever) break;
+        int64_t last = reach(life.since, kSramWords * (k + 1), false);
+        counter_span(kCntSramDouble, crossing_at(first + 2), crossing_at(std::min(last, end_hi) + 2),
+                     last < end_lo ? 1 : 0, 1);
+      }
+    }
+    const int counter = life.kind == 1 ? kCntSramSingle : kCntSramDouble;
+    for (const SramRead& read : sram_reads_) {
+      if (read.address != life.address || read.hi < life.since || read.lo >= end_hi) continue;
+      bool sure = read.lo >= life.since && read.hi < end_lo;
+      counter_span(counter, crossing_at(read.lo + 2), crossing_at(read.hi + 2), sure ? 1 : 0, 1);
+    }
+    for (const SramRead& read : window_reads_) {
+      if (life.kind == 1 && read.address == life.address && read.hi >= life.since && read.lo < end_hi)
+        note("window read of an SRAM word that may hold a single error");
+    }
+  }
+}
+
+bool Model::write_back(int address, int flip_crossing, int* lo, int* hi) const {
+  for (const UpsetLife& life : lives_) {
+    if (life.address != address || life.flip != flip_crossing || life.kind != 1 || life.back_lo < 0) continue;
+    if (life.back_hi >= kNever) return false;
+    // A check in cycle 3 of crossing y sees a word whose next grant reads it new by cycle 2
+    *lo = crossing_at(life.back_lo - 2 + kSlotCycles - 1);
+    *hi = crossing_at(life.back_hi - 2 + kSlotCycles - 1);
+    return true;
+  }
+  return false;
 }
 
 void Model::commit_request(const RegWrite& write, int x) {
@@ -555,13 +778,24 @@ void Model::commit_request(const RegWrite& write, int x) {
   rec.align = align;
   rec.orbit_len = orbit_len;
 
-  // Shadow check
+  // Shadow check, one word per cycle in order from the landing. A double
+  // error ends it, with the two reads behind it still done.
   int shadow = active_bank_ ? 0 : 1;
-  for (int w = 0; w < kBankWords; w++) {
-    int address = shadow * 256 + w;
-    if (upset_kind(address) == 2) rec.refused = true;
-    read_upset(address, rec.landed_lo, rec.armed_hi);
+  int reads = kBankWords;
+  for (int w = 0; w < kBankWords && !rec.refused; w++) {
+    if (upset_kind(shadow * 256 + w) != 2) continue;
+    rec.refused = true;
+    reads = std::min(kBankWords, w + 3);
   }
+  int64_t check_lo = std::max(cycle_of(write.lo), scrub_start_[0]);
+  int64_t check_hi = std::max(cycle_of(write.hi) + kSlotCycles - 1, scrub_start_[1]) + 4;
+  auto repair = repair_grants_.lower_bound(check_lo);
+  while (repair != repair_grants_.end() && repair->first <= check_hi + reads) {
+    check_hi++;
+    ++repair;
+  }
+  for (int w = 0; w < reads; w++) read_upset(shadow * 256 + w, check_lo + w, check_hi + w);
+  use_port(check_lo, check_hi, reads);
   if (rec.refused) {
     error_event(rec.landed_lo, rec.armed_hi, kErrCommitSram);
     rec.pending_end_lo = rec.landed_lo;
@@ -635,6 +869,8 @@ void Model::apply_write(const RegWrite& write, int x) {
   }
   if (addr == 0x20A) {
     if (write.lo < init_done_) note("window access before the SRAM initialization ends");
+    const int64_t access_lo = cycle_of(write.lo);
+    const int64_t access_hi = cycle_of(write.hi) + kSlotCycles + 3;
     int state = pending_state(write.lo, write.hi);
     if (state < 0) note("WCMD at crossing " + std::to_string(x) + " may overlap a commit edge");
     if (state != 0) {
@@ -653,14 +889,16 @@ void Model::apply_write(const RegWrite& write, int x) {
         wstatus_mask_history_.push_back({x, 0xFD});
       } else {
         bank_[bank][address & 0xFF] = word;
-        clear_upset(address, x);
+        clear_upset(address, access_lo + 1, access_hi + 1);
+        use_port(access_lo, access_hi, 1);
         window_[11] = 0x02;
         wstatus_mask_history_.push_back({x, 0xFF});
       }
     } else if (data == 0x02) {
       int kind = upset_kind(address);
-      if (kind == 1) note("window read of an SRAM word that the scrubber may have corrected");
-      read_upset(address, write.lo, write.hi + 2);
+      read_upset(address, access_lo, access_hi);
+      if (kind != 0) window_reads_.push_back({address, access_lo, access_hi});
+      use_port(access_lo, access_hi, 1);
       word = bank_[bank][address & 0xFF];
       for (int b = 0; b < 8; b++) {
         window_[b] = static_cast<uint8_t>(word >> (8 * b));
@@ -703,6 +941,16 @@ void Model::prepare() {
       error_event(read.lo, read.hi, kErrUnmapped, true);
   }
 
+  // Scrubber start and ring repairs. A part failing parity in MAC cycle m of a
+  // slot is read again in cycle 4 + m of the next slot's crossing.
+  scrub_start_[0] = stim_.release_cycle + 2 + kInitCycles;
+  scrub_start_[1] = stim_.release_cycle + 3 + kInitCycles;
+  end_cycle_ = cycle_of(total);
+  for (const RingFlip& flip : stim_.flips) {
+    int slot = flip.mac_cycle < 4 ? flip.read_crossing + 1 : flip.read_crossing + 2;
+    repair_grants_[cycle_of(slot + 1) + 4 + flip.mac_cycle] = flip.lane;
+  }
+
   int orbit_len = 3564;
   int align = 8;
   int latency = 16;
@@ -742,25 +990,8 @@ void Model::prepare() {
       if (c.bx == orbit_len - 25 + align || (c.orbit_err && c.bx == 0)) {
         if (x < rec->armed_hi) note("commit window start at crossing " + std::to_string(x) + " depends on the check time");
         rec->window = x;
-        // The loader fills slots M(x_w) to M(x_w + 22), the last of which ends in
-        // cycle 6 of x_w + 23, so x_w + 24 is the first crossing to begin with it done.
-        rec->load_done = x + kLoadCrossings + 1;
         active_bank_ = !active_bank_;
-
-        // Loader reads of the new active bank
-        int active = active_bank_ ? 1 : 0;
-        bool fails = false;
-        for (int w = 0; w < kBankWords; w++) {
-          if (upset_kind(active * 256 + w) == 2) fails = true;
-          read_upset(active * 256 + w, x, rec->load_done);
-        }
-        if (fails) {
-          rec->failed = x + std::min(std::max(stim_.load_fail_slot, 0), kLoadCrossings);
-          rec->load_done = -1;
-          rec->pending_end_lo = rec->failed;
-          rec->pending_end_hi = rec->failed + 2;
-          error_event(rec->failed, rec->failed + 2, kErrLoadFail);
-        }
+        load_schedule(*rec, x);
       }
     }
     if (rec && rec->window >= 0 && rec->boundary < 0 && c.bx == 0 && (rec->failed < 0 || x < rec->failed)) {
@@ -786,24 +1017,16 @@ void Model::prepare() {
     c.sync = c.bx == orbit_len - 1;
 
     // Bank copy once the new set is loaded
-    if (rec && rec->first >= 0 && rec->pending_end_lo == x) {
-      int active = active_bank_ ? 1 : 0;
-      for (int w = 0; w < kBankWords; w++) {
-        if (upset_kind(active * 256 + w) == 2) note("double error in the active bank during the copy");
-        read_upset(active * 256 + w, rec->load_done, rec->pending_end_hi);
-        clear_upset((1 - active) * 256 + w, x);
-      }
-      bank_[1 - active] = bank_[active];
-    }
+    if (rec && rec->first >= 0 && rec->pending_end_lo == x) copy_bank(*rec);
 
     // Backdoor writes, SRAM upsets and register writes
-    scrub(x);
+    drop_scrubbed(x);
     if (backdoor.count(x)) {
       for (const BackdoorWrite* write : backdoor[x]) {
         if (pending_state(x, x) != 0 && rec && rec->window >= 0) note("backdoor write during a commit copy");
         for (const auto& word : write->words) {
           bank_[write->bank][word.first] = word.second;
-          clear_upset(write->bank * 256 + word.first, x);
+          clear_upset(write->bank * 256 + word.first, cycle_of(x) + 2, cycle_of(x) + 2);
         }
       }
     }
@@ -852,6 +1075,7 @@ void Model::prepare() {
     }
   }
   ring_repairs();
+  sram_counts();
 }
 
 // RING REPAIRS
@@ -1162,10 +1386,6 @@ void Model::step() {
     if (lane.locked && lane.delay >= c.align) {
       lane_drop(lane);
       lane.refused = true;
-      // Whether the aligned read of the switch crossing still sees the lane
-      // locked is not specified. If it does, the entry of r - A is not yet
-      // written and one stamp mismatch is counted in a RELOAD frame.
-      counter_span(kCntStamp, x, x, 0, 1);
     }
   }
 

@@ -31,9 +31,7 @@ constexpr int kReloadWindow = 25;
 constexpr int kLoadCrossings = 23;
 constexpr int kMinOrbit = 64;
 constexpr int kSramWords = 512;
-// No scrub period is specified. A single SRAM error is taken to be written
-// back within this many crossings, and tests read nothing of the word before.
-constexpr int kScrubCrossings = 160;
+constexpr int kInitCycles = 512;
 constexpr uint32_t kSyncWord = 0x25C31E5Bu;
 
 enum Status : uint16_t {
@@ -236,7 +234,7 @@ struct Stimulus {
   std::vector<BackdoorWrite> backdoor;
   std::vector<RingFlip> flips;
   std::vector<SramFlip> sram_flips;
-  int load_fail_slot = 0;                      // loader slot, counted from x_w, that meets a double error
+  int release_cycle = -2 * kSlotCycles;        // rise of rst_n, in cycles from cycle 0 of the first slot (harness)
   std::vector<int> phase_errors;               // crossings with a marker glitch
   bool keep_traces = false;
 };
@@ -306,6 +304,11 @@ class Model {
   const std::vector<Weights>& weight_sets() const { return sets_; }
   const std::vector<FrameConfig>& frame_configs() const { return configs_; }
   bool lane_locked(int link) const { return lanes_[link].locked; }
+
+  // Write-back of the single SRAM error made by a flip in the given crossing:
+  // the macros may hold the corrected word in cycle 3 of crossing lo and
+  // hold it from cycle 3 of crossing hi on. False when it is not written back.
+  bool write_back(int address, int flip_crossing, int* lo, int* hi) const;
 
   // Output frame of crossing x, available once step() has run crossing x - 1
   bool has_output(int x) const { return outputs_.count(x) != 0; }
@@ -378,12 +381,42 @@ class Model {
     counter_spans_[counter].push_back({lo, hi, min, max});
   }
 
-  // Weight SRAM upsets
+  // Weight SRAM port and upsets, in cycles from cycle 0 of crossing 0
+  struct PortUse {
+    int64_t lo;      // earliest first cycle
+    int64_t hi;      // latest first cycle
+    int length;      // cycles back to back
+    bool certain;    // false when it may not happen at all
+  };
+
+  struct SramRead {
+    int address;
+    int64_t lo;  // grant cycle
+    int64_t hi;
+  };
+
+  struct UpsetLife {
+    int address;
+    int kind;       // 1 single, 2 double
+    int flip;       // crossing of the flip that gave this kind
+    int64_t since;  // first grant that reads it
+    int64_t end_lo;  // first grant that reads the word rewritten
+    int64_t end_hi;
+    int64_t back_lo = -1;   // first grant after the write-back of a single
+    int64_t back_hi = -1;
+  };
+
   int upset_kind(int address) const;  // 0 clean, 1 single, 2 double
   void flip_sram(const SramFlip& flip, int x);
-  void clear_upset(int address, int x);
-  void read_upset(int address, int lo, int hi);
-  void scrub(int x);
+  void clear_upset(int address, int64_t lo, int64_t hi);
+  void read_upset(int address, int64_t lo, int64_t hi);
+  void use_port(int64_t lo, int64_t hi, int length, bool certain = true);
+  void drop_scrubbed(int x);
+  void load_schedule(CommitRecord& rec, int x);
+  void copy_bank(const CommitRecord& rec);
+  int64_t free_cycles(int64_t from, int64_t to, bool most) const;
+  int64_t reach(int64_t from, int64_t count, bool most) const;
+  void sram_counts();
   void ring_repairs();
 
   // Datapath
@@ -421,7 +454,17 @@ class Model {
   std::array<std::vector<int>, kCounters> counter_events_;
   std::array<std::vector<CounterSpan>, kCounters> counter_spans_;
   std::map<int, std::vector<int>> upsets_;  // SRAM address, flipped macro bits
-  std::map<int, int> upset_since_;          // crossing of the upset's present kind
+  std::map<int, int> open_life_;            // SRAM address, index in lives_
+  std::vector<UpsetLife> lives_;
+  std::vector<PortUse> port_uses_;
+  std::vector<std::pair<int64_t, int64_t>> busy_;  // known busy cycles, sorted and merged
+  std::vector<int64_t> busy_before_;               // busy cycles before each entry of busy_
+  std::vector<SramRead> sram_reads_;
+  std::vector<SramRead> window_reads_;
+  std::map<int64_t, int> repair_grants_;  // cycle, ring lane
+  std::vector<int64_t> load_end_;         // per commit, last loader grant
+  int64_t scrub_start_[2] = {0, 0};       // earliest and latest first scrub grant
+  int64_t end_cycle_ = 0;
   std::map<int, std::vector<WeightFault>> ring_faults_;
   std::map<int, bool> ring_flagged_;
   std::array<uint8_t, 12> window_mask_{};

@@ -205,7 +205,6 @@ Model Segment::preview() const {
 struct Harness::Variant {
   std::unique_ptr<Model> model;
   int landing = -1;
-  int alternative = 0;
   int mismatches = 0;
   std::vector<std::string> log;
   std::vector<std::string> register_log;
@@ -345,27 +344,21 @@ bool Harness::run_segment(size_t index) {
     const I2cByte& byte = seg.i2c.bytes()[op.data_byte];
     for (int x = crossing_of(byte.rise[7]); x <= crossing_of(byte.fall[8] + kLandMargin) + 1; x++) landings.push_back(x);
   }
-  std::vector<std::function<void(Stimulus&)>> alternatives = seg.alternatives;
-  if (alternatives.empty()) alternatives.push_back([](Stimulus&) {});
   for (int landing : landings) {
-    for (size_t a = 0; a < alternatives.size(); a++) {
-      Variant variant;
-      Stimulus stim = seg.stim;
-      if (landing >= 0) {
-        const I2cOp& op = seg.i2c.ops()[seg.free_write_op];
-        for (RegWrite& write : stim.writes) {
-          for (size_t i = 0; i < op.data.size(); i++) {
-            if (write.addr == op.addr + i && write.lo <= landing && landing <= write.hi + 1) write.at = landing;
-          }
+    Variant variant;
+    Stimulus stim = seg.stim;
+    if (landing >= 0) {
+      const I2cOp& op = seg.i2c.ops()[seg.free_write_op];
+      for (RegWrite& write : stim.writes) {
+        for (size_t i = 0; i < op.data.size(); i++) {
+          if (write.addr == op.addr + i && write.lo <= landing && landing <= write.hi + 1) write.at = landing;
         }
       }
-      alternatives[a](stim);
-      variant.model = std::make_unique<Model>(stim);
-      variant.model->prepare();
-      variant.landing = landing;
-      variant.alternative = static_cast<int>(a);
-      variants.push_back(std::move(variant));
     }
+    variant.model = std::make_unique<Model>(stim);
+    variant.model->prepare();
+    variant.landing = landing;
+    variants.push_back(std::move(variant));
   }
   Model& lead = *variants[0].model;
   bool clear = true;
@@ -791,11 +784,14 @@ bool Harness::run_segment(size_t index) {
       for (const SramCheck* check : sc->second) {
         uint64_t data = backdoor.data[check->address >> 8][check->address & 0xFF];
         uint8_t code = backdoor.check[check->address];
+        uint64_t expected_data = check->data;
         uint8_t expected = secded72_check_byte(secded72_encode(check->data));
-        if (data != check->data || code != expected) {
+        if (check->bit >= 64) expected ^= static_cast<uint8_t>(1u << (check->bit - 64));
+        if (check->bit >= 0 && check->bit < 64) expected_data ^= uint64_t(1) << check->bit;
+        if (data != expected_data || code != expected) {
           snprintf(text, sizeof text,
                    "crossing %d: SRAM word 0x%03X holds 0x%016" PRIX64 "/0x%02X, expected 0x%016" PRIX64 "/0x%02X", x,
-                   check->address, data, code, check->data, expected);
+                   check->address, data, code, expected_data, expected);
           fail(text);
         }
       }
@@ -874,8 +870,8 @@ bool Harness::run_segment(size_t index) {
   }
   Variant& chosen = variants[best];
   if (variants.size() > 1) {
-    snprintf(text, sizeof text, "segment %zu: closest model is landing %d, alternative %d, of %zu candidates", index,
-             chosen.landing, chosen.alternative, variants.size());
+    snprintf(text, sizeof text, "segment %zu: closest model is landing %d of %zu candidates", index, chosen.landing,
+             variants.size());
     messages_.push_back(text);
   }
   if (chosen.mismatches) {

@@ -107,6 +107,7 @@ struct SramCheck {
   int crossing;
   int address;
   uint64_t data;  // the macros must hold this word and its check byte
+  int bit = -1;   // macro bit expected inverted, 64 to 71 for the check byte
 };
 
 struct Segment {
@@ -122,8 +123,6 @@ struct Segment {
   std::string dump;           // file for latent codes and accumulators, empty for none
   std::vector<int> window_checks;  // I2C ops whose written words are compared with the SRAM macros
   std::vector<SramCheck> sram_checks;
-  // One model per open outcome, and the closest one is kept
-  std::vector<std::function<void(Stimulus&)>> alternatives;
 
   // Plan building, in crossings of this segment
   void set_fcmd(int crossing, uint8_t code);

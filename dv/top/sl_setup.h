@@ -112,6 +112,7 @@ struct Setup {
   int orbit_len = 64;
   FrameConfig config;
   Weights weights;
+  bool registers = true;      // write the timing and scale registers before the commit
   bool biases = false;        // write thresholds, biases and references too
   bool early_start = true;    // bring the first window forward with an ORBIT_START
   int start = 60;
@@ -163,7 +164,7 @@ inline int landing_hi(const Segment& seg, int op) {
 // which every lane is locked under the new set.
 inline int standard_setup(Segment& seg, const Setup& setup) {
   backdoor_weights(seg, setup.start, 1, setup.weights);
-  write_config(seg, setup.start, setup);
+  if (setup.registers) write_config(seg, setup.start, setup);
   int commit = seg.write(setup.start, 0x0002, {0x01});
   int landed = landing_hi(seg, commit);
   if (setup.early_start) seg.set_fcmd(landed + 40, kFcmdOrbitStart);
@@ -189,19 +190,23 @@ struct CommitSearch {
   int step = 4;
   int commits = 0;  // commits the preview must hold, 0 for any number
   std::function<void(Segment&)> follow;  // transfers queued behind the COMMIT on every trial
+  // Further condition on a trial, given its preview and the op of its COMMIT
+  std::function<bool(const Segment&, const Model&, int)> accept;
 };
 
 // The COMMIT write starts at the first crossing tried at which the model can
-// tell the window crossing whatever the landing crossing. The record is the
-// preview's last commit, and its window stays -1 when no crossing works.
+// tell every outcome whatever the landing crossings, and the trial meets the
+// search. The record is the preview's last commit, and its window stays -1
+// when no crossing works.
 inline CommitRecord place_commit(Segment& seg, int from, const CommitSearch& search = {}, int* op = nullptr) {
   for (int start = from; start < from + search.span; start += search.step) {
     Segment trial = seg;
     int commit = trial.write(start, 0x0002, {0x01});
     if (search.follow) search.follow(trial);
     Model preview = trial.preview();
-    if (!preview.problems().empty()) continue;
+    if (!preview.problems().empty() || preview.commits().empty()) continue;
     if (search.commits > 0 && static_cast<int>(preview.commits().size()) != search.commits) continue;
+    if (search.accept && !search.accept(trial, preview, commit)) continue;
     seg = trial;
     if (op) *op = commit;
     return preview.commits().back();

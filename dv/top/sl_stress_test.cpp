@@ -39,17 +39,16 @@ bool clean(const Model& model) { return model.problems().empty(); }
 
 int after_commit(const Segment& seg, const CommitRecord& rec) { return std::max(idle_after(seg), rec.pending_end_hi + 2); }
 
-// A commit placed so that at least gap crossings pass between the end of
+// A commit placed so that more than gap crossings pass between the end of
 // its check and its window
 CommitRecord place_commit_armed(Segment& seg, int from, int gap) {
-  for (int start = from; start < from + 800; start += 8) {
-    Segment trial = seg;
-    CommitRecord rec = place_commit(trial, start);
-    if (rec.first < 0 || rec.window - rec.armed_hi <= gap) continue;
-    seg = trial;
-    return rec;
-  }
-  return CommitRecord{};
+  CommitSearch search;
+  search.span = 1200;
+  search.accept = [gap](const Segment&, const Model& preview, int) {
+    const CommitRecord& rec = preview.commits().back();
+    return rec.first >= 0 && rec.window - rec.armed_hi > gap;
+  };
+  return place_commit(seg, from, search);
 }
 
 // A fast command is kept only when the model still predicts every outcome
@@ -70,24 +69,22 @@ std::vector<Segment> not_built(const char* why) {
 // fits accepts the first commit's record and the second's landing range
 using Fits = std::function<bool(const CommitRecord&, int, int)>;
 
+int first_landing(const Segment& seg, int op) { return crossing_of(seg.i2c.bytes()[seg.i2c.ops()[op].data_byte].rise[7]); }
+
+void second_commit(Segment& trial) { trial.write(0, 0x0002, {0x01}); }
+
 bool commit_pair(Segment& seg, int from, const Fits& fits, CommitRecord* first) {
-  for (int start = from; start < from + 4200; start += 3) {
-    Segment trial = seg;
-    trial.write(start, 0x0002, {0x01});
-    int second = trial.write(start, 0x0002, {0x01});
-    const I2cByte& byte = trial.i2c.bytes()[trial.i2c.ops()[second].data_byte];
-    int lo = crossing_of(byte.rise[7]);
-    int hi = landing_hi(trial, second);
-    Model preview = trial.preview();
-    if (!clean(preview) || preview.commits().empty()) continue;
+  CommitSearch search;
+  search.span = 4200;
+  search.step = 3;
+  search.follow = second_commit;
+  search.accept = [&fits](const Segment& trial, const Model& preview, int commit) {
     const CommitRecord& rec = preview.commits().back();
-    if (rec.first < 0 || rec.landed_hi >= lo) continue;
-    if (!fits(rec, lo, hi)) continue;
-    seg = trial;
-    *first = rec;
-    return true;
-  }
-  return false;
+    int lo = first_landing(trial, commit + 1);
+    return rec.first >= 0 && rec.landed_hi < lo && fits(rec, lo, landing_hi(trial, commit + 1));
+  };
+  *first = place_commit(seg, from, search);
+  return first->first >= 0;
 }
 
 // COMMIT STORM
@@ -157,23 +154,20 @@ std::vector<Segment> test_stress_commit(uint64_t seed) {
 
   // A COMMIT landing just after the latest end of the previous one is taken
   backdoor_weights(seg, at, shadow_of(seg, at), random_weights(seed + 25));
-  bool follows = false;
-  for (int start = at + 1; start < at + 4000 && !follows; start += 2) {
-    Segment trial = seg;
-    size_t before = trial.preview().commits().size();
-    trial.write(start, 0x0002, {0x01});
-    int second = trial.write(start, 0x0002, {0x01});
-    int lo = crossing_of(trial.i2c.bytes()[trial.i2c.ops()[second].data_byte].rise[7]);
-    Model preview = trial.preview();
-    if (!clean(preview) || preview.commits().size() != before + 2) continue;
-    const CommitRecord& previous = preview.commits()[before];
-    if (previous.first < 0 || preview.commits().back().first < 0) continue;
-    if (lo < previous.pending_end_hi || lo > previous.pending_end_hi + 3) continue;
-    seg = trial;
-    at = after_commit(seg, preview.commits().back());
-    follows = true;
-  }
-  if (!follows) return not_built("no placement for a COMMIT after the end of the previous one");
+  CommitSearch next;
+  next.span = 4000;
+  next.step = 2;
+  next.commits = static_cast<int>(seg.preview().commits().size()) + 2;
+  next.follow = second_commit;
+  next.accept = [](const Segment& trial, const Model& preview, int commit) {
+    const CommitRecord& previous = preview.commits()[preview.commits().size() - 2];
+    int lo = first_landing(trial, commit + 1);
+    return previous.first >= 0 && preview.commits().back().first >= 0 && lo >= previous.pending_end_hi &&
+           lo <= previous.pending_end_hi + 3;
+  };
+  rec = place_commit(seg, at + 1, next);
+  if (rec.first < 0) return not_built("no placement for a COMMIT after the end of the previous one");
+  at = after_commit(seg, rec);
 
   // Window write racing the end of a commit: a shadow word is staged while
   // the commit is pending, so its first bytes are refused and the last are taken.
@@ -181,27 +175,21 @@ std::vector<Segment> test_stress_commit(uint64_t seed) {
   backdoor_weights(seg, at, shadow, random_weights(seed + 30));
   int word = random.range(0, kBankWords - 1);
   uint64_t data = random.next() & 0x0FFFFFFFFFFFFFFFull;
-  bool raced = false;
-  for (int start = at; start < at + 4000 && !raced; start += 5) {
-    Segment trial = seg;
-    trial.write(start, 0x0002, {0x01});
-    std::vector<uint8_t> bytes;
-    for (int b = 0; b < 8; b++) bytes.push_back(static_cast<uint8_t>(data >> (8 * b)));
-    bytes.push_back(static_cast<uint8_t>(word));
-    bytes.push_back(static_cast<uint8_t>((256 * shadow + word) >> 8));
-    bytes.push_back(0x01);
-    int window_op = trial.write(start, 0x0200, bytes);
-    Model preview = trial.preview();
-    if (!clean(preview) || preview.commits().empty()) continue;
+  std::vector<uint8_t> bytes;
+  for (int b = 0; b < 8; b++) bytes.push_back(static_cast<uint8_t>(data >> (8 * b)));
+  bytes.push_back(static_cast<uint8_t>(word));
+  bytes.push_back(static_cast<uint8_t>((256 * shadow + word) >> 8));
+  bytes.push_back(0x01);
+  CommitSearch race;
+  race.span = 4000;
+  race.step = 5;
+  race.follow = [&bytes](Segment& trial) { trial.write(0, 0x0200, bytes); };
+  race.accept = [](const Segment& trial, const Model& preview, int commit) {
     const CommitRecord& r = preview.commits().back();
-    const I2cOp& o = trial.i2c.ops()[window_op];
-    int first_lo = crossing_of(trial.i2c.bytes()[o.data_byte].rise[7]);
-    int last_hi = landing_hi(trial, window_op);
-    if (r.first < 0 || first_lo > r.pending_end_lo || last_hi < r.pending_end_hi + 2) continue;
-    seg = trial;
-    raced = true;
-  }
-  if (!raced) return not_built("no placement for the racing window write");
+    return r.first >= 0 && first_landing(trial, commit + 1) <= r.pending_end_lo &&
+           landing_hi(trial, commit + 1) >= r.pending_end_hi + 2;
+  };
+  if (place_commit(seg, at, race).first < 0) return not_built("no placement for the racing window write");
   op = seg.read(idle_after(seg), 0x0200, 12);
   op = seg.read(seg.op_done(op), 0x0003, 3);
   seg.stim.crossings = seg.op_done(op) + 40;
@@ -213,7 +201,8 @@ std::vector<Segment> test_stress_commit(uint64_t seed) {
 // pending, lanes lose lock and relock: a LINK_RESET while armed, every link
 // stopped during the load, a LINK_RESET in the window crossing and in x_0,
 // and a lane losing SYNC twice. Then a commit makes A too small for the
-// slowest lanes and the next one lets them back. Last, the shadow bank is
+// slowest lanes, which counts no stamp mismatch, and the next one lets them
+// back. Last, the shadow bank is
 // rewritten two crossings after the latest pending end and committed.
 std::vector<Segment> test_stress_links(uint64_t seed) {
   Segment seg;
@@ -270,6 +259,7 @@ std::vector<Segment> test_stress_links(uint64_t seed) {
   rec = place_commit(seg, seg.op_done(op));
   if (rec.first < 0) return not_built("commit to A = 4 not placed");
   op = seg.read(after_commit(seg, rec), 0x0110, 12);
+  op = seg.read(seg.op_done(op), 0x0320, 2);  // counter 16, no stamp mismatch for the refusal
   op = seg.write(seg.op_done(op), 0x0010, timing_bytes(16, 9, 128));
   rec = place_commit(seg, seg.op_done(op));
   if (rec.first < 0) return not_built("commit to A = 9 not placed");

@@ -310,17 +310,15 @@ std::vector<Segment> use_case_4(uint64_t seed, int i2c_words) {
   op = seg.write(0, 0x0020, bias);
 
   // The commit lands just after this orbit's window crossing
-  int base = seg.op_done(op);
-  Segment trial = seg;
-  for (int start = base; start < base + 4000; start += 25) {
-    trial = seg;
-    int commit = trial.write(start, 0x0002, {0x01});
-    Model check = trial.preview();
-    const CommitRecord& rec = check.commits().back();
-    if (check.problems().empty() && check.commits().size() == 2 && rec.window > landing_hi(trial, commit) + 3200) break;
-  }
-  seg = trial;
-  int commit = static_cast<int>(seg.i2c.ops().size()) - 1;
+  CommitSearch search;
+  search.span = 4000;
+  search.step = 25;
+  search.commits = 2;
+  search.accept = [](const Segment& trial, const Model& preview, int commit) {
+    return preview.commits().back().window > landing_hi(trial, commit) + 3200;
+  };
+  int commit = -1;
+  if (place_commit(seg, seg.op_done(op), search, &commit).window < 0) return {};
 
   // Refused while pending: a shadow register and a second commit
   op = seg.write(landing_hi(seg, commit) + 1, 0x0016, {0x03});
@@ -437,8 +435,9 @@ std::vector<Segment> test_ring_swap(uint64_t seed) {
 }
 
 // Single SRAM errors during traffic, in a data bit and a check bit of the
-// active bank and a data bit of the shadow bank. Each is written back by the
-// scrubber and counted once.
+// active bank and a data bit of the shadow bank. Each word still holds its
+// error in the crossing before the earliest write-back the model allows and
+// is corrected from the latest one on, and each error is counted once.
 std::vector<Segment> test_sram_scrub(uint64_t seed) {
   Setup setup;
   int at = 0;
@@ -453,10 +452,17 @@ std::vector<Segment> test_sram_scrub(uint64_t seed) {
   seg.stim.sram_flips.push_back({at, active * 256 + b, 64 + random.range(0, 7)});
   seg.stim.sram_flips.push_back({at, (1 - active) * 256 + c, random.range(0, 63)});
 
-  int clean = at + kScrubCrossings;
-  seg.sram_checks.push_back({clean, active * 256 + a, words[a]});
-  seg.sram_checks.push_back({clean, active * 256 + b, words[b]});
-  seg.sram_checks.push_back({clean, (1 - active) * 256 + c, words[c]});
+  Model preview = seg.preview();
+  int clean = at;
+  for (const SramFlip& flip : seg.stim.sram_flips) {
+    int lo = 0;
+    int hi = 0;
+    if (!preview.write_back(flip.address, flip.crossing, &lo, &hi)) return unbuilt("no write-back predicted");
+    uint64_t word = words[flip.address & 0xFF];
+    seg.sram_checks.push_back({std::max(at, lo - 1), flip.address, word, flip.bit});
+    seg.sram_checks.push_back({hi, flip.address, word});
+    clean = std::max(clean, hi);
+  }
   int op = seg.read(clean, 0x030E, 4);  // counters 7 and 8
   op = window_read(seg, seg.op_done(op), (1 - active) * 256 + c);
   op = window_read(seg, seg.op_done(op), active * 256 + b);
@@ -502,10 +508,9 @@ std::vector<Segment> test_commit_sram(uint64_t seed) {
 }
 
 // A double error that appears in the shadow bank after the check and before
-// the window makes the load fail. Frames turn NOT_LOADED, ERROR shows
-// LOAD_FAIL and shadow writes are taken again. The set, rewritten into both
-// banks, then commits. The slot in which the loader meets the word is not
-// specified, so every slot of the load is a model variant.
+// the window makes the load fail in the slot that reads the word. Frames turn
+// NOT_LOADED, ERROR shows LOAD_FAIL and shadow writes are taken again. The
+// set, rewritten into both banks, then commits.
 std::vector<Segment> test_load_fail(uint64_t seed) {
   Setup setup;
   int at = 0;
@@ -536,9 +541,6 @@ std::vector<Segment> test_load_fail(uint64_t seed) {
   if (again.first < 0) return unbuilt("no placement found for the second commit");
   op = seg.read(again.pending_end_hi + 2, 0x0003, 3);
   seg.stim.crossings = std::max(seg.op_done(op), again.first + 200) + 10;
-
-  for (int slot = 0; slot <= kLoadCrossings; slot++)
-    seg.alternatives.push_back([slot](Stimulus& stim) { stim.load_fail_slot = slot; });
   return {seg};
 }
 

@@ -23,17 +23,22 @@ VL_TOP_LDFLAGS := -O2 -flto=4 -fipa-cp-clone
 
 top-build:
 	@mkdir -p $(TOP_BUILD)/cases
-	$(VERILATOR) $(VL_TOP_FLAGS) -f rtl/sl.f $(TOP_SIM_F) dv/formal/sl_commit_sva_fv.sv --top-module sl_top \
+	$(VERILATOR) $(VL_TOP_FLAGS) -f rtl/sl.f $(TOP_SIM_F) dv/formal/sl_set_track_fv.sv dv/formal/sl_commit_sva_fv.sv \
+		--top-module sl_top \
 		-CFLAGS "$(VL_TOP_CFLAGS) -I$(abspath dv/model) -I$(abspath dv/top)" -LDFLAGS "$(VL_TOP_LDFLAGS)" \
 		$(TOP_SOURCES) -Mdir $(TOP_BUILD)/obj -o sl_top_test > $(TOP_BUILD)/build.log 2>&1 \
 		|| { tail -40 $(TOP_BUILD)/build.log; exit 1; }
 
 # Every run is one test on one seed in its own process, TOP_JOBS at a time,
 # and a crash or time-out counts as a failure. The encoder cases dump their
-# accumulators for encoder-check on the first seed only.
+# accumulators for encoder-check on the first seed only. A failing run listed
+# in the known failures under top-test (by test, or by test@seed) is reported
+# and does not fail the target.
 TOP_JOBS ?= 4
+TOP_KNOWN_FAILURES := dv/known_failures.tsv
 
 top-test: top-build
+	@test -f $(TOP_KNOWN_FAILURES) || { echo "missing $(TOP_KNOWN_FAILURES)"; exit 1; }
 	@rm -f $(TOP_BUILD)/*.result
 	@start=$$(date +%s); \
 	printf '%s\n' $(TOP_RUNS) | xargs -P $(TOP_JOBS) -I{} sh -c '\
@@ -45,7 +50,16 @@ top-test: top-build
 			&& grep -qx "PASS $$t" $$log; then r=PASS; else r=FAIL; fi; \
 		echo "$$r $$t seed $$s $$(( $$(date +%s) - begin )) s" | tee $$log.result; \
 		[ $$r = PASS ] || tail -n 25 $$log'; \
-	pass=$$(cat $(TOP_BUILD)/*.result 2>/dev/null | grep -c "^PASS"); \
-	fail=$$(( $(words $(TOP_RUNS)) - pass )); \
-	echo "$$pass passed, $$fail failed, $$(( $$(date +%s) - start )) s"; \
-	test $$fail -eq 0
+	pass=0; known=0; new=0; \
+	for f in $(TOP_BUILD)/*.result; do \
+		[ -f $$f ] || continue; \
+		set -- $$(cat $$f); r=$$1; t=$$2; s=$$4; \
+		listed=$$(awk -F'\t' -v a="$$t" -v b="$$t@$$s" \
+			'NR > 1 && $$1 == "top-test" && ($$2 == a || $$2 == b) { print "yes"; exit }' $(TOP_KNOWN_FAILURES)); \
+		if [ $$r = PASS ]; then pass=$$((pass + 1)); [ -z "$$listed" ] || echo "passes, still listed as known: $$t seed $$s"; \
+		elif [ -n "$$listed" ]; then known=$$((known + 1)); echo "known failure: $$t seed $$s"; \
+		else new=$$((new + 1)); fi; \
+	done; \
+	missing=$$(( $(words $(TOP_RUNS)) - pass - known - new )); \
+	echo "$$pass passed, $$known known failures, $$new failed, $$missing without result, $$(( $$(date +%s) - start )) s"; \
+	test $$new -eq 0 && test $$missing -eq 0

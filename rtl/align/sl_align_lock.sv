@@ -203,7 +203,7 @@ module sl_align_lock
   assign write_o = locked_eval;
   assign rotation_o = state_q.rotation;
   assign delay_o = state_q.delay;
-  assign usable_o = enable_i && state_q.locked && !state_q.leaving
+  assign usable_o = enable_i && state_q.locked && !state_q.leaving && !align_drop
       && (state_q.settled || (read_distance != '0 && !read_distance[SeqW-1]));
   assign lock_loss_o = state_q.locked && !state_q.leaving && (strobe_drop || sync_drop)
       && !command_drop;

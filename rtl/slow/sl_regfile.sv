@@ -8,37 +8,39 @@ module sl_regfile
     parameter type wreq_t = sl_wreq_t,
     parameter type wrsp_t = sl_wrsp_t
 ) (
-    input  logic                                              clk_i,
-    input  logic            [              2:0]               rst_ni,
-    input  reg_req_t                                          req_i,
-    output reg_rsp_t                                          rsp_o,
-    input  sl_lane_status_t [CFG.num_links-1:0]               lane_status_i,
-    input  sl_commit_e                                        commit_i,
-    input  logic            [              2:0]               pending_i,
-    input  logic            [              1:0]               commit_err_i,
-    input  logic                                              loaded_i,
-    input  logic                                              set_id_i,
-    input  logic                                              running_i,
-    input  logic            [          BxW-1:0]               bx_i,
-    input  logic            [       OrbitW-1:0]               orbit_i,
-    input  sl_tcfg_t        [              2:0]               tcfg_i,
+    input  logic                                                    clk_i,
+    input  logic                  [              2:0]               rst_ni,
+    input  reg_req_t                                                req_i,
+    output reg_rsp_t                                                rsp_o,
+    input  sl_lane_status_t       [CFG.num_links-1:0]               lane_status_i,
+    input  sl_commit_e                                              commit_i,
+    input  logic                  [              2:0]               pending_i,
+    input  logic                  [              1:0]               commit_err_i,
+    input  logic                                                    loaded_i,
+    input  logic                                                    set_id_i,
+    input  logic                                                    running_i,
+    input  logic                  [          BxW-1:0]               bx_i,
+    input  logic                  [       OrbitW-1:0]               orbit_i,
+    input  sl_tcfg_t              [              2:0]               tcfg_i,
     /* verilator lint_off UNUSEDSIGNAL */
     // Only the bank and initialization flags are shown in STATUS.
-    input  sl_store_sts_t                                     store_sts_i,
+    input  sl_store_sts_t                                           store_sts_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic            [    NumEvents-1:0][CounterW-1:0] count_i,
-    input  wrsp_t                                             wrsp_i,
-    output logic                                              clear_counters_o,
-    output sl_fcfg_t                                          fcfg_o,
-    output sl_tcfg_t                                          tcfg_shadow_o,
-    output logic            [              2:0]               commit_req_o,
-    output logic            [CFG.num_links-1:0]               lane_enable_o,
-    output logic            [CFG.num_links-1:0]               lane_realign_o,
-    output wreq_t                                             wreq_o,
-    output logic                                              mismatch_o
+    input  logic                  [    NumEvents-1:0][CounterW-1:0] count_i,
+    input  wrsp_t                                                   wrsp_i,
+    output logic                                                    clear_counters_o,
+    output sl_types#(CFG)::fcfg_t                                   fcfg_o,
+    output sl_tcfg_t                                                tcfg_shadow_o,
+    output logic                  [              2:0]               commit_req_o,
+    output logic                  [CFG.num_links-1:0]               lane_enable_o,
+    output logic                  [CFG.num_links-1:0]               lane_realign_o,
+    output wreq_t                                                   wreq_o,
+    output logic                                                    mismatch_o
 );
 
   localparam int unsigned Lanes = CFG.num_links;
+  localparam int unsigned Pairs = CFG.num_tiles * CFG.num_filters;
+  localparam int unsigned Latents = CFG.num_latent;
 
   // REGISTER ADDRESSES
   localparam logic [15:0] AddrId = 16'h0000;
@@ -72,7 +74,7 @@ module sl_regfile
   localparam logic [15:0] AddrWstatus = 16'h020B;
   localparam logic [15:0] AddrCounter = 16'h0300;
 
-  localparam logic [15:0] AddrLatentRefLast = AddrLatentRef + 16'(2 * NumLatent - 1);
+  localparam logic [15:0] AddrLatentRefLast = AddrLatentRef + 16'(2 * Latents - 1);
   localparam logic [15:0] AddrCounterLast = AddrCounter + 16'(2 * NumEvents - 1);
 
   localparam logic [7:0] PageGlobal = 8'h00;
@@ -110,9 +112,22 @@ module sl_regfile
     KindWindow
   } kind_e;
 
+  // The frame configuration is declared here rather than as the port type,
+  // because Verilator 5.052 stops with an internal error on a parameter
+  // (ShadowReset) that holds a class type. The output copies it field by field.
+  typedef struct packed {
+    logic [ShiftW-1:0]               norm_scale;
+    logic [ShiftW-1:0]               conv_shift;
+    logic [ShiftW-1:0]               dense_shift;
+    logic [Pairs-1:0][BiasW-1:0]     conv_bias;
+    logic [Latents-1:0][BiasW-1:0]   dense_bias;
+    logic [Latents-1:0][LatentW-1:0] latent_ref;
+    logic [ThreshW-1:0]              threshold;
+  } frame_shadow_t;
+
   typedef struct packed {
     sl_tcfg_t tcfg;
-    sl_fcfg_t fcfg;
+    frame_shadow_t fcfg;
   } shadow_t;
 
   localparam shadow_t ShadowReset = '{
@@ -290,7 +305,7 @@ module sl_regfile
         AddrThreshold + 16'd1: shadow_d.fcfg.threshold[ThreshW-1:8] = req_i.wdata;
         default: ;
       endcase
-      for (int i = 0; i < NumConv; i++) begin
+      for (int i = 0; i < Pairs; i++) begin
         if (req_i.addr == AddrConvBias + 16'(2 * i)) begin
           shadow_d.fcfg.conv_bias[i][7:0] = req_i.wdata;
         end
@@ -298,7 +313,7 @@ module sl_regfile
           shadow_d.fcfg.conv_bias[i][BiasW-1:8] = req_i.wdata;
         end
       end
-      for (int g = 0; g < NumLatent; g++) begin
+      for (int g = 0; g < Latents; g++) begin
         if (req_i.addr == AddrDenseBias + 16'(2 * g)) begin
           shadow_d.fcfg.dense_bias[g][7:0] = req_i.wdata;
         end
@@ -474,7 +489,7 @@ module sl_regfile
       AddrThreshold[7:0] + 8'd1: global_rdata = shadow_q.fcfg.threshold[ThreshW-1:8];
       default: ;
     endcase
-    for (int i = 0; i < NumConv; i++) begin
+    for (int i = 0; i < Pairs; i++) begin
       if (offset == AddrConvBias[7:0] + 8'(2 * i)) begin
         global_rdata = shadow_q.fcfg.conv_bias[i][7:0];
       end
@@ -482,7 +497,7 @@ module sl_regfile
         global_rdata = shadow_q.fcfg.conv_bias[i][BiasW-1:8];
       end
     end
-    for (int g = 0; g < NumLatent; g++) begin
+    for (int g = 0; g < Latents; g++) begin
       if (offset == AddrDenseBias[7:0] + 8'(2 * g)) begin
         global_rdata = shadow_q.fcfg.dense_bias[g][7:0];
       end
@@ -572,7 +587,16 @@ module sl_regfile
   end
 
   // OUTPUTS
-  assign fcfg_o = shadow_q.fcfg;
+  always_comb begin
+    fcfg_o.norm_scale  = shadow_q.fcfg.norm_scale;
+    fcfg_o.conv_shift  = shadow_q.fcfg.conv_shift;
+    fcfg_o.dense_shift = shadow_q.fcfg.dense_shift;
+    fcfg_o.conv_bias   = shadow_q.fcfg.conv_bias;
+    fcfg_o.dense_bias  = shadow_q.fcfg.dense_bias;
+    fcfg_o.latent_ref  = shadow_q.fcfg.latent_ref;
+    fcfg_o.threshold   = shadow_q.fcfg.threshold;
+  end
+
   assign tcfg_shadow_o = shadow_q.tcfg;
   assign commit_req_o = commit_copies;
   assign lane_enable_o = ctrl_q.lane_enable;

@@ -4,41 +4,43 @@ module sl_weight_loader
 #(
     parameter sl_cfg_t CFG = SL_CFG,
     localparam int unsigned MacW = $clog2(CFG.ring_depth),
+    localparam int unsigned GroupBits = $clog2(CFG.wgroups),
     localparam int unsigned CodeW = WordW + sl_ecc_bits(WordW)
 ) (
-    input  logic                      clk_i,
-    input  logic         [       2:0] rst_ni,
-    input  logic                      active_i,            // voted active bank
-    input  logic                      swap_i,              // voted swap pulse
-    input  logic                      check_i,             // voted check pulse
-    input  logic         [  MacW-1:0] mac_cycle_i,         // MAC cycle of a read granted now
-    input  logic                      grant_i,
-    input  logic                      load_in_flight_i,    // a loader read is in the port pipeline
-    input  sl_store_op_e              result_op_i,
-    input  logic                      result_last_i,
-    input  logic                      double_i,
-    input  logic         [ CodeW-1:0] fixed_word_i,        // word read, corrected and re-encoded
-    output logic                      req_o,
-    output sl_store_op_e              op_o,
-    output logic                      we_o,
-    output logic         [SramAw-1:0] addr_o,
-    output logic         [GroupW-1:0] group_o,
-    output logic                      last_o,
-    output logic         [ CodeW-1:0] wdata_o,
-    output logic                      load_live_o,
-    output logic                      idle_o,
-    output logic                      init_done_o,
-    output logic         [       2:0] init_done_copies_o,
-    output logic         [       2:0] check_done_o,
-    output logic         [       2:0] check_fail_o,
-    output logic         [       2:0] load_done_o,
-    output logic         [       2:0] load_fail_o,
-    output logic         [       2:0] copy_done_o,
-    output logic                      mismatch_o
+    input  logic                         clk_i,
+    input  logic         [          2:0] rst_ni,
+    input  logic                         active_i,            // voted active bank
+    input  logic                         swap_i,              // voted swap pulse
+    input  logic                         check_i,             // voted check pulse
+    input  logic         [     MacW-1:0] mac_cycle_i,         // MAC cycle of a read granted now
+    input  logic                         grant_i,
+    input  logic                         load_in_flight_i,    // loader read in the port pipeline
+    input  sl_store_op_e                 result_op_i,
+    input  logic                         result_last_i,
+    input  logic                         double_i,
+    input  logic         [    CodeW-1:0] fixed_word_i,        // word read, corrected and re-encoded
+    output logic                         req_o,
+    output sl_store_op_e                 op_o,
+    output logic                         we_o,
+    output logic         [   SramAw-1:0] addr_o,
+    output logic         [GroupBits-1:0] group_o,
+    output logic                         last_o,
+    output logic         [    CodeW-1:0] wdata_o,
+    output logic                         load_live_o,
+    output logic                         idle_o,
+    output logic                         init_done_o,
+    output logic         [          2:0] init_done_copies_o,
+    output logic         [          2:0] check_done_o,
+    output logic         [          2:0] check_fail_o,
+    output logic         [          2:0] load_done_o,
+    output logic         [          2:0] load_fail_o,
+    output logic         [          2:0] copy_done_o,
+    output logic                         mismatch_o
 );
 
   localparam int unsigned MacCycles = CFG.ring_depth;
   localparam int unsigned Groups = CFG.wgroups;
+  localparam int unsigned ProgressW = $clog2(CFG.wgroups + 1);  // counts up to Groups
   localparam int unsigned BankWords = CFG.bank_words;
   localparam int unsigned BankAw = SramAw - 1;
 
@@ -54,9 +56,9 @@ module sl_weight_loader
   } eng_state_e;
 
   typedef struct packed {
-    eng_state_e                       state;
-    logic [SramAw-1:0]                count;     // init address or bank word
-    logic [MacCycles-1:0][GroupW-1:0] progress;  // next group per MAC cycle
+    eng_state_e                          state;
+    logic [SramAw-1:0]                   count;     // init address or bank word
+    logic [MacCycles-1:0][ProgressW-1:0] progress;  // next group per MAC cycle
   } eng_t;
 
   typedef struct packed {
@@ -77,7 +79,7 @@ module sl_weight_loader
 
   logic [MacCycles-1:0] cycle_loaded;
   logic all_loaded;
-  logic [GroupW-1:0] next_group;
+  logic [ProgressW-1:0] next_group;
   logic load_slot;
   logic [BankAw-1:0] load_word;
   logic [BankAw-1:0] count_word;
@@ -113,7 +115,7 @@ module sl_weight_loader
   // LOADER PROGRESS
   always_comb begin
     for (int unsigned m = 0; m < MacCycles; m++) begin
-      cycle_loaded[m] = eng_q.progress[m] == GroupW'(Groups);
+      cycle_loaded[m] = eng_q.progress[m] == ProgressW'(Groups);
     end
   end
 
@@ -162,7 +164,7 @@ module sl_weight_loader
     endcase
   end
 
-  assign group_o = next_group;
+  assign group_o = GroupBits'(next_group);
   assign last_o  = eng_q.count == SramAw'(BankWords - 1);
 
   // NEXT STATE
@@ -282,7 +284,7 @@ module sl_weight_loader
     eng_q.state == EngInit |-> grant_i);
   a_progress_range :
   assert property (@(posedge clk_i) disable iff (rst_ni != 3'b111)
-    (eng_q.state == EngLoad) |-> (eng_q.progress[mac_cycle_i] <= GroupW'(Groups)));
+    (eng_q.state == EngLoad) |-> (eng_q.progress[mac_cycle_i] <= ProgressW'(Groups)));
 `endif
 
 endmodule

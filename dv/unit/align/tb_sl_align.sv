@@ -435,7 +435,8 @@ module tb_sl_align;
         if (t_run && t_cyc == 0) begin
           bit usable;
           int addr;
-          usable = lane_enable[l] && st.locked && !st.leaving && exp_s > st.lock_s;
+          usable = lane_enable[l] && st.locked && !st.leaving && tb_align > st.delay
+              && exp_s > st.lock_s;
           addr = exp_s & (Depth - 1);
           exp_word[l] = '0;
           if (lane_enable[l] && !usable) exp_down = 1;

@@ -3,6 +3,10 @@
 module tb_sl_frame;
   import sl_pkg::*;
 
+  // PAYLOAD TYPES
+  typedef sl_types#(SL_CFG)::acc_t acc_t;
+  typedef sl_types#(SL_CFG)::fcfg_t fcfg_t;
+
   // FRAME CONSTANTS
   localparam int SlotCycles = 11;
   localparam int WarmUp = 32;
@@ -35,7 +39,7 @@ module tb_sl_frame;
   logic rst_vote_n;
 
   assign rst_vote_n = (rst_n[0] & rst_n[1]) | (rst_n[1] & rst_n[2]) | (rst_n[0] & rst_n[2]);
-  sl_acc_t acc;
+  acc_t acc;
   sl_tick_t [2:0] tick;
   sl_tcfg_t [2:0] tcfg;
   logic [2:0][SeqW-1:0] wr_seq;
@@ -43,7 +47,7 @@ module tb_sl_frame;
   sl_xrec_t out_xrec;
   logic [2:0] out_warm;
   logic [2:0] cfg_switch;
-  sl_fcfg_t fcfg;
+  fcfg_t fcfg;
   logic [NumOutLinks-1:0][LinkW-1:0] out_data;
   logic out_strobe;
   logic [2:0] pointuse_done;
@@ -123,7 +127,7 @@ module tb_sl_frame;
 
   int last_l1;
 
-  function automatic logic [191:0] model_frame(input sl_acc_t in, input frame_cfg_t cfg);
+  function automatic logic [191:0] model_frame(input acc_t in, input frame_cfg_t cfg);
     logic [191:0] frame;
     logic [1:0] slot;
     bit empty;
@@ -277,8 +281,8 @@ module tb_sl_frame;
   endfunction
 
   // STIMULUS
-  function automatic sl_acc_t random_acc(input int sender);
-    sl_acc_t value;
+  function automatic acc_t random_acc(input int sender);
+    acc_t value;
     int span;
     int scale;
     int pick;
@@ -309,8 +313,8 @@ module tb_sl_frame;
   endfunction
 
   // Frames with a known L1 against the boundary configuration
-  function automatic sl_acc_t crafted_acc(input int kind, input int sender, input frame_cfg_t cfg);
-    sl_acc_t value;
+  function automatic acc_t crafted_acc(input int kind, input int sender, input frame_cfg_t cfg);
+    acc_t value;
     int code;
     value.ctx = '0;
     value.ctx.tag = bx_of(sender);
@@ -579,9 +583,9 @@ module tb_sl_frame;
 
   // Shadow values are free to change once the switch is complete
   task automatic scramble_shadow();
-    logic [$bits(sl_fcfg_t)-1:0] bits;
-    for (int i = 0; i < $bits(sl_fcfg_t); i++) bits[i] = 1'($urandom());
-    fcfg = sl_fcfg_t'(bits);
+    logic [$bits(fcfg_t)-1:0] bits;
+    for (int i = 0; i < $bits(fcfg_t); i++) bits[i] = 1'($urandom());
+    fcfg = fcfg_t'(bits);
   endtask
 
   task automatic record_write();

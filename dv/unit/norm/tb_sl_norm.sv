@@ -3,6 +3,11 @@
 module tb_sl_norm;
   import sl_pkg::*;
 
+  // PAYLOAD TYPES
+  typedef sl_types#(SL_CFG)::aligned_t aligned_t;
+  typedef sl_types#(SL_CFG)::fcfg_t fcfg_t;
+  typedef sl_types#(SL_CFG)::feat_t feat_t;
+
   localparam int unsigned Slot = SL_CFG.slot_cycles;
   localparam int unsigned PhaseLen = 26;  // crossings between configuration switches
   localparam int unsigned RandomPhases = 48;  // phases of random frames before the sweep
@@ -37,11 +42,11 @@ module tb_sl_norm;
   // CLOCK AND DUT
   logic clk;
   logic [2:0] rst_n;
-  sl_aligned_t aligned;
+  aligned_t aligned;
   sl_tick_t [2:0] tick;
-  sl_fcfg_t fcfg;
+  fcfg_t fcfg;
   logic [2:0] cfg_switch;
-  sl_feat_t features;
+  feat_t features;
   sl_evt_t evt;
 
   initial begin
@@ -134,10 +139,10 @@ module tb_sl_norm;
     return real'(decode(code)) * 2.0 ** real'(scale) / real'(sum);
   endfunction
 
-  function automatic sl_feat_t model(input codes_t codes, input sl_ctx_t ctx, input int scale);
-    sl_feat_t result;
-    longint   sum;
-    longint   lead;
+  function automatic feat_t model(input codes_t codes, input sl_ctx_t ctx, input int scale);
+    feat_t  result;
+    longint sum;
+    longint lead;
     sum = 0;
     for (int c = 0; c < NumChannels; c++) sum += decode(codes[c]);
     result.ctx = ctx;
@@ -157,7 +162,7 @@ module tb_sl_norm;
   endfunction
 
   // Precision of the features of one frame against the exact quotient
-  task automatic check_precision(input codes_t codes, input int scale, input sl_feat_t seen);
+  task automatic check_precision(input codes_t codes, input int scale, input feat_t seen);
     longint sum;
     real exact;
     real error;
@@ -447,7 +452,7 @@ module tb_sl_norm;
   end
 
   // CHECKS
-  sl_feat_t held;
+  feat_t held;
   logic held_valid;
   logic [2:0] switch_seen;
   logic [ShiftW-1:0] shadow_seen;
@@ -468,8 +473,8 @@ module tb_sl_norm;
   endtask
 
   task automatic compare(input int frame);
-    sl_feat_t expected;
-    sl_feat_t alternative;
+    feat_t expected;
+    feat_t alternative;
     logic match;
     int scale;
     scale = frame_scale[frame];

@@ -3,6 +3,9 @@
 module tb_sl_slow;
   import sl_pkg::*;
 
+  // PAYLOAD TYPES
+  typedef sl_types#(SL_CFG)::fcfg_t fcfg_t;
+
   localparam realtime ClkHalf = 1.136;
   localparam realtime ClkPeriod = 2 * ClkHalf;
   localparam int unsigned Lanes = SL_CFG.num_links;
@@ -58,7 +61,7 @@ module tb_sl_slow;
   sl_tcfg_t [2:0] tcfg;
   sl_store_sts_t store_sts = '0;
   sl_wrsp_t wrsp = '0;
-  sl_fcfg_t fcfg;
+  fcfg_t fcfg;
   sl_tcfg_t tcfg_shadow;
   logic [2:0] commit_req;
   logic [Lanes-1:0] lane_enable;
@@ -321,8 +324,8 @@ module tb_sl_slow;
     endcase
   endtask
 
-  function automatic sl_fcfg_t model_fcfg();
-    sl_fcfg_t f;
+  function automatic fcfg_t model_fcfg();
+    fcfg_t f;
     f.norm_scale  = m_shadow[16'h0014][3:0];
     f.conv_shift  = m_shadow[16'h0015][3:0];
     f.dense_shift = m_shadow[16'h0016][3:0];

@@ -3,6 +3,10 @@
 module tb_sl_store;
   import sl_pkg::*;
 
+  // PAYLOAD TYPES
+  typedef sl_types#(SL_CFG)::wbus_t wbus_t;
+  typedef sl_types#(SL_CFG)::repair_t repair_t;
+
   localparam int unsigned MacCycles = SL_CFG.ring_depth;
   localparam int unsigned Groups = SL_CFG.wgroups;
   localparam int unsigned BankWords = SL_CFG.bank_words;
@@ -35,10 +39,10 @@ module tb_sl_store;
 
   // DUT
   sl_tick_t [2:0] tick;
-  sl_repair_t repair = '0;
+  repair_t repair = '0;
   sl_store_cmd_t store_cmd = '0;
   sl_wreq_t wreq = '0;
-  sl_wbus_t wbus;
+  wbus_t wbus;
   sl_store_sts_t sts;
   sl_wrsp_t wrsp;
   sl_evt_t evt;

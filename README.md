@@ -64,9 +64,8 @@ part's log lands in `build/parts`. Every random top-level test runs on three
 fixed seeds. `make synth` synthesizes the full design for ASAP7 and reports
 slow-corner timing, `make fi-full` runs all 20,000 flips, `make pnr` lays out
 the units, `make unit-reduced` runs the MAC and aligner testbenches at the
-reduced layout sizes, `make formal-commit_sets` runs the weight-set proof,
-and `make gl-xstart`, `gl-top` and `gl-upset` simulate the synthesized
-netlist. None of these is part of CI.
+reduced layout sizes, and `make gl-xstart`, `gl-top` and `gl-upset` simulate
+the synthesized netlist. None of these is part of CI.
 
 The tools are Verilator 5, slang, Yosys with `read_slang`, SymbiYosys,
 OpenROAD-flow-scripts for synthesis and layout, Icarus Verilog for the
@@ -88,7 +87,7 @@ hang. For it we ran, on this machine:
   last RTL changes of the release (the reset release mask, the
   configuration-sized ports and the repair-bank fix).
 
-Not run for it: the weight-set proof to a result (it stays undecided),
+Not run for it: the weight-set proof to a result (it was then undecided),
 `gl-top` and `gl-upset` on a netlist of the released RTL, and `make synth`
 of the released RTL. The known issues below give the open points.
 
@@ -118,9 +117,9 @@ each one is named with it.
 | Layout of `sl_weight_store` (full size, with its fakeram macros) | 5,724 of 5,724 nets routed, 0 DRC, setup +470.6 ps (WC) and +1,355.4 ps (BC), hold +23.4 ps (WC) and +10.9 ps (BC), 2,384.1 µm², 5,532 cells | routed, clean, no negative slack | `pnr-sl_weight_store` |
 | Layouts of `sl_link_align`, `sl_unpack_norm`, `sl_mac_array`, `sl_frame_builder` and `sl_slow_ctrl` | not finished: each passed CTS and global routing with WC setup slack from +546 to +1,045 ps, then stopped in detailed routing | routed, clean, no negative slack | `pnr-<unit>` (missed, see known issues) |
 | Formal proofs | triplicated register and output strobe; weight store: one port grant per cycle, a ring repair granted in its own MAC cycle of the next slot from the bank of that slot, a scrub write-back never on an address written after its read (all unbounded, `abc pdr`); a taken commit ends within `N + 142` crossings (4-step induction) | pass | `formal` |
-| Weight sets never mixed in a frame | undecided (no result after 2,400 s); the same property holds as `a_set_words` in every top-level run | proved | `formal-commit_sets` (missed, see known issues) |
+| Weight sets never mixed in a frame | proved unbounded at full size with ring repairs in any cycle (4-step induction), and the same property holds as `a_set_words` in every top-level run | proved | `formal-commit_sets` |
 | Fault injection, 20,000 single-flop flips over two stimuli | no miss on the released RTL: no latency slip, no frame changed by triplicated or ECC state, no ring or datapath flip spoiling more than one frame, every spoiled ring frame flagged | no miss | `fi-full` |
-| Fault injection, CI share | 4,000 flips over two stimuli, 1,000 flips around the power-up release and 700 around a reset in mid-run, no miss | no miss | `fi-ci` |
+| Fault injection, CI share | 4,000 flips over two stimuli, 1,000 flips around the power-up release and 1,000 around eleven resets in mid-run, one in every slot cycle, no miss | no miss | `fi-ci` |
 | RTL line and branch coverage | 99.5% of lines, 96.7% of branches, all 20 cover points hit | 90%, every cover point | `coverage` |
 | Planted test bugs | 23 of 30 killed by their tests, 6 proved equivalent, 1 waived with its reason | 30, at most two waived | `mutants` |
 | CI run time | 25.7 minutes on a clean clone with an empty HOME, on an otherwise idle machine (50.3 minutes with layouts running beside it) | under 30 minutes | `.ci/run` |
@@ -206,45 +205,41 @@ by reasoning, or a part not yet built.
     was stopped at 50% of the first pass (1,674 open violations).
   The five input-pin hold violations of synthesis sit in `sl_link_align` and
   `sl_slow_ctrl`, so they are not yet shown closed by layout.
-- The weight-set proof (`formal-commit_sets`) has not closed: `abc pdr`
-  gave no result in 180 s nor in 2,400 s, so `make formal` leaves it out.
-  Before the repair-bank fix its harness and the `a_set_words` assertion
-  found a real fault (a repair granted just after the bank swap read the new
-  set for a slot that still ran the old one). The property now holds as
-  `a_set_words` in every top-level run, but it is not proved.
-- The commit-bound proof rests on about 70 invariants in its harness that
-  read RTL internals by path, and it assumes no ring repair. The proof
+- The two commit proofs rest on about 120 invariants in their harnesses
+  (21 of them shared through the common environment) that read RTL internals
+  by path, and the commit-bound proof assumes no ring repair. The proof
   harnesses release the three reset copies together, upset no flop and merge
   the triplicated copies, so staggered releases and upsets are covered by
   simulation and fault injection only.
 - The gate-level runs used a netlist synthesized before the last RTL changes
-  of the release, and `gl-upset` ran with its own copy of the commit search,
-  since replaced by the shared one with the same start, step and span. The
+  of the release, and `gl-upset` ran with its own copy of the commit search.
+  It now uses the shared one of the top-level tests and the fault-injection
+  plans, with the same start, step and span, and has not run since. The
   Verilator model of the netlist takes about an hour to verilate (one
   inlining step grows with the square of the number of flops of one type),
   so `gl-top` and `gl-upset` stay out of CI. `gl-xstart` reads three
   internal nets by their RTL names.
 - The unit testbenches and the fault-injection share test the rule that a
   staggered reset release counts no mismatch in the timing unit and slow
-  control only. The reset share around a mid-run reset runs on one seed, so
-  one slot phase, in CI.
-- `sl_pkg` holds both the default-sized payload types and the class
-  `sl_types`, sized from a unit's `CFG`. The weight store and slow control
-  still use the default-sized types, which `sl_top` checks against the
-  configuration in simulation only. Verilator 5.052 needs a `sed` on two
-  generated lines to build the `--savable` fault-injection model with that
-  class (`dv/fi/fi.mk`).
+  control only. The mid-run reset share asserts `rst_n` once in every slot
+  cycle, but on one seed in CI, so with one order and one set of reset
+  lengths.
+- Every unit takes its payload types from the class `sl_types`, sized from
+  its `CFG`. Verilator 5.052 stops with an internal error on a parameter that
+  holds one of these types, so the register file keeps the frame
+  configuration fields in a struct of its own and copies them to its port by
+  name. Verilator 5.052 also needs a `sed` on the generated save and restore
+  code to build the `--savable` fault-injection model with the class
+  (`dv/fi/fi.mk`).
 - A COMMIT before the SRAM initialization ends and a window access during a
   load cannot be reached through I2C at legal speeds, so their specified
   behaviour (the commit is held, the access waits) is tested in
   `unit-timing` and `unit-store` only.
-- The specification leaves open the scrub period, whether a double error is
-  counted again on every sweep, which loader slot meets a given word, and
-  whether the aligned read of the switch crossing still counts a stamp
-  mismatch on a lane that the new `A` refuses. The top-level model accepts
-  each outcome the specification allows (a single error must be written back
-  within 160 crossings, counter 8 has a lower bound only), so those orders
-  are not checked exactly.
+- The model cannot know the scrubber's phase, which moves with every check
+  and window access, so it checks each scrub read only to within one sweep.
+  A counter read also accepts any capture crossing of its I2C transfer, so a
+  double error left in the SRAM during a read is checked to within about 35
+  counts of counter 8.
 - The proof, mutant and fault-injection time-outs are wall-clock, so a
   heavily loaded machine can fail CI on a time-out.
 - CI meets its half-hour aim only on an otherwise idle machine. The lanes
