@@ -1,0 +1,337 @@
+Shoreline-PX verification
+=========================
+
+We check ``sl_px_top`` through its ports against a transaction-level
+reference model in C++ (``dv/px/model``), written from the interface
+specification alone. A Verilator harness (``dv/px/top``) drives the block
+with a pixel-matrix model, a fast-command driver, the bunch marker and a
+bit-level I2C controller, records what it sees at the ports, and hands the
+record to a scoreboard that runs the model over it and compares event by
+event. Every run starts from random initial state
+(``+verilator+rand+reset+2``) with assertions on from the internal reset
+release.
+
+Model
+-----
+
+The model is fed what the harness observes: the code driven in each
+crossing, each record handshake with the crossing and cycle it was taken
+in, each register access with the window of crossings in which it can
+have reached the register file, and each memory fault the harness placed.
+From these it predicts every event word, ``busy`` in every cycle, ``ts``
+and every counter and register.
+
+It runs in two passes. The first decodes the fast commands (with the (8,4)
+correction), counts BX, orbits and event numbers, applies the shadow set at
+each RESYNC after the configuration checks, and lists the triggers with
+their window, BX label and ``NO_DATA``. BX returns to 0 after any crossing
+with BX ``N - 1`` or above, and the orbit counter advances on a BX 0 that
+follows another BX. The second pass applies the acceptance rules to every
+record in order (mask, late, out of order, full), keeps each group's
+accepted records in timestamp order and fills each trigger's event at its
+capture crossing, with ``HITS_LOST`` from the lost marks. Lanes start empty
+at every start crossing, and the last accepted timestamp ``u`` is open up
+to crossing ``u + D``, counted in whole crossings rather than mod 512.
+
+The queue is then replayed from the trailers on the links. An entry counts
+from the end of the crossing it entered to the strobe that carries its last
+trailer, and the count in cycle 0 decides each trigger (captured, skipped
+into a run or lost to a fifth run), the oldest run's entry, ``busy`` from
+cycle 2 to cycle 1 of the next crossing and ``QUEUE_LEVEL``. The trigger
+outcomes read from the links must equal the replayed ones.
+
+A placed fault marks the record or table row it hit. A hit-memory record
+with two flipped bits counts as read against ``SIZE_LIMIT`` but is not
+sent, sets ``MEM_ERROR`` and counts once per read in counter 29, and one
+flipped bit counts in counter 28. A table row of ``t - 1`` or of the window
+with two flipped bits empties the event and sets ``MEM_ERROR``, with BX
+label 4,095 if it is the row of ``t``, and counts in counter 31 per capture
+that reads it (counter 30 for one bit).
+
+Outcomes the specification leaves open
+--------------------------------------
+
+Some outcomes depend on internal timing that the ports do not show. The
+model then predicts the set of allowed outcomes and the scoreboard checks
+that what it saw is in the set.
+
+- A record meets a full memory only if the group holds 512 records between
+  the most pessimistic free pointer and its reservations. A captured entry
+  holds its records until it is popped, between 6 crossings before and 1
+  crossing after its last trailer leaves (the output FIFO holds 4 crossings
+  of words), and a skip entry holds none. Where the two free pointers
+  disagree (the Meeting requests row on a full memory), the outcome is read
+  from the event that covers the record, and it sets the lost mark and the
+  full count exactly. A record that no event covers widens the full count
+  to an interval.
+- A RESYNC that finds the readout between two events (the Meeting requests
+  row) may add the entry it was on to counter 44. A skip run cut there
+  leaves the queue count at the RESYNC or with its last trailer sent.
+  Counter 43 lies between the records above the optimistic and the
+  pessimistic free pointer, plus the records taken in the RESYNC crossing,
+  which may still be in a lane FIFO.
+- An event cut by a RESYNC may lack ``TRUNCATED`` or ``MEM_ERROR`` if the
+  cut came before the limit or the failing record was reached.
+- A trailer is written into the output FIFO up to 6 crossings before it
+  leaves, which bounds counter 26. The table row read for the free pointer
+  may add one to counter 30 or 31 for a placed table fault.
+- A register access lands somewhere between the rising edge of the last data
+  bit and 64 cycles after the ACK clock falls. A shadow write whose window
+  straddles a RESYNC is a fault of the test and fails it. Counters,
+  ``QUEUE_LEVEL`` and ``STATUS.BUSY`` read in a window may take any value
+  they had in it or in the crossing before.
+
+Everywhere else the model predicts exactly one outcome.
+
+Harness and scoreboard
+----------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - What it does
+   * - Reset and slot
+     - ``rst_n`` low for a set time, markers every 8 cycles placed 5 cycles
+       after the release (or in the release cycle, where it must be
+       ignored). Outputs are checked idle, with ``ts`` at 511, in reset and
+       before the first slot, and a reset can fall at any phase while
+       events flow.
+   * - Pixel matrix
+     - Hits stamped with the ``ts`` output in cycle 0, drained in order per
+       group, one record per cycle at most, with clusters, rates and
+       release spreads set per test, and deliberately late, out-of-order,
+       future and masked records.
+   * - Fast commands
+     - One code per crossing, stable from cycle 3 to 7 and noise in cycles 0
+       to 2, with one- and two-bit errors. A test can place a command in
+       reply to the words on the links.
+   * - I2C controller
+     - 1 MHz, 176 cycles low and 144 high, start and stop hold of 96 cycles.
+       It checks every acknowledge, except for a START within 40 cycles of
+       the release, and that the target moves SDA only while SCL is low and
+       at most 40 cycles after it fell. Tests start their first transfer in
+       crossing 5.
+   * - Memory faults
+     - Bits flipped in the ``mem`` arrays of the hit-memory and table macro
+       models, found through the Verilator scope table. The word is located
+       as the one entry that changed between two cycles around its write,
+       so neither the address map nor the code layout is assumed. Two bits
+       of one stored word give a double error and one bit a single error.
+   * - Cycle checks
+     - ``ts`` at 511 in cycle 0 of the first slot and equal to the crossing
+       mod 512 from cycle 1 on, ``out_strobe`` in cycle 0 of every crossing
+       from crossing 1 and never otherwise, ``out_data`` zero until then and
+       held between strobes, ``hit_ready`` low in cycles 0 and 1 of the
+       first slot and high on every lane in cycle 2, never low for a drain
+       that has offered at most 4 records in every crossing, and never low
+       when the lane took nothing for two crossings. ``busy`` is sampled in
+       every cycle.
+   * - Scoreboard
+     - Parses the words into events, matches them to triggers by number and
+       order, and compares every header, hit and trailer field and the CRC.
+       It replays the queue, checks ``busy`` in every cycle, checks that the
+       header of every trigger that met an empty queue leaves by crossing
+       ``k + 3``, and that no link carries an IDLE word while an entry that
+       entered the queue three or more crossings before has words left,
+       apart from one per record dropped as a double error.
+
+The ``scoreboard`` test runs the smoke stimulus once and then scores 17
+copies of what was seen, each with one fault placed in it (a hit field, two
+hits swapped, a CRC or count bit, a flag, a header field, an event removed,
+a record or a trigger removed from the inputs, ``busy`` in one cycle, a hit
+replaced by IDLE, a crossing of IDLE words inserted, a counter and an ID
+byte). Each copy must fail.
+
+Test plan
+---------
+
+Each random test runs on seeds 1, 2 and 3.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Covers
+     - Rule or finding
+   * - ``smoke``
+     - Reset values, ID and VERSION, a foreign I2C address, two ``NO_DATA``
+       events after reset, light traffic. The hits of the first slot are
+       stamped 511 and must be counted late, and nothing else is dropped.
+     - Reset, The first slot, Trigger
+   * - ``reference``
+     - 0.4 hits per group per crossing in clusters of 1 to 4, triggers at
+       one per 40 crossings, ``L = 500``, ``W = 4``, 100,000 crossings. The
+       counters must show no record dropped and no trigger skipped, and
+       every event must be complete and exact.
+     - Targets for verification
+   * - ``sustained``
+     - 4 records per crossing in every group for 3,000 crossings at
+       ``L = 64`` with at most one event queued, the last 600 crossings as 8
+       records back to back across a crossing boundary. No record dropped,
+       no drain held, and the model must find no open acceptance.
+     - Flow control
+   * - ``bursts``
+     - 36 triggers in a row behind events of 128 hits, then six pairs of
+       triggers each after a COUNTER_RESET: skip runs, runs numbered from 0,
+       a fifth and sixth run lost with ``SKIP_OVERFLOW``, ``busy`` at level
+       20 and ``QUEUE_LEVEL`` read during the burst
+     - Queue, skipped triggers and busy, PX-DR-5
+   * - ``resync``
+     - A RESYNC in the middle of a 128-hit event with two events queued
+       behind it, ``NO_DATA`` events after it, a refused shadow set
+       (``L < D + W + 3``) with a trigger captured in the RESYNC crossing,
+       then a valid set applied with an empty queue
+     - RESYNC, Configuration, Meeting requests
+   * - ``records``
+     - Late, future, out-of-order, exactly-``D`` and masked records, and a
+       group quiet for 515 crossings that then sends a record 5 crossings
+       old
+     - Acceptance, PX-DR-1
+   * - ``full``
+     - Group 0 offers 3 records per crossing at ``L = 300`` with every
+       crossing triggered. Every record taken must appear in an event or be
+       counted as full, and ``HITS_LOST`` must mark the windows that lost
+       one.
+     - Acceptance rule 4, Meeting requests, PX-DR-3
+   * - ``no_data``
+     - Triggers in the first 400 crossings after reset and in every crossing
+       after a RESYNC to ``L = 20``
+     - Trigger, PX-DR-2
+   * - ``latency``
+     - Isolated triggers and bursts of five, ``L = 32``. At least 50
+       headers must meet an idle queue and leave by ``k + 3``.
+     - Output
+   * - ``orbit``
+     - ``N = 100``, ORBIT_START early by 49, 30 and 2 crossings, on BX 0
+       right after a wrap (BX 0 twice, no new orbit), and on time, then a
+       COUNTER_RESET. Exactly five orbit errors.
+     - Fast commands
+   * - ``fcmd``
+     - Random codes (commands, reserved and LINK_RESET) with no, one or two
+       bit errors, and a RESYNC with one and with two bits off
+     - Fast commands, Errors
+   * - ``size_limit``
+     - ``SIZE_LIMIT`` of 5 to 7, then 0, with dense windows
+     - Readout
+   * - ``reset``
+     - A reset at a random phase while events flow, then a marker, valid
+       records, a TRIGGER code and an I2C START in the first cycle after
+       the reset ends, and a start as after power-up with the shadow set
+       back at its reset values
+     - Reset
+   * - ``registers``
+     - Foreign address, shadow field masks, a refused set (``L = 511``),
+       unmapped and read-only accesses, ``CLEAR_ERRORS`` and
+       ``CLEAR_COUNTERS``, six markers off cycle 0
+     - Register access, Register map, Counters
+   * - ``skip_resync``
+     - 32 events of 128 hits fill the queue at ``BUSY_LEVEL`` 32 and the
+       triggers behind them form runs. A RESYNC is sent one to three
+       crossings after the twelfth skipped header shows on the links, so it
+       lands while a run is expanded. The rest of the run and the entries
+       behind it are dropped and counted in counter 44.
+     - RESYNC, Queue, skipped triggers and busy, Meeting requests
+   * - ``orbit_resync``
+     - ``N`` drops from 3,564 to 200 at a RESYNC while BX is far above 199,
+       so BX wraps in the next crossing and the orbit advances. Then an
+       ORBIT_START on time, a COUNTER_RESET at the end of an orbit, an
+       ORBIT_START on BX 0 and an early one (two orbit errors), with BX
+       labels, BX and ``ORBIT_COUNT`` reads.
+     - Fast commands
+   * - ``busy``
+     - ``BUSY_LEVEL`` 1 with isolated triggers, so ``busy`` follows every
+       event, then ``BUSY_LEVEL`` 32 with 60 triggers in a row behind events
+       of 128 hits and one every other crossing after them. The count must
+       reach 32, a run must take the last entry while the crossing's trigger
+       is skipped, and ``QUEUE_LEVEL`` must read 31 or 32 while the queue is
+       held full.
+     - Queue, skipped triggers and busy, Meeting requests
+   * - ``quiet``
+     - Every group stops for 515 crossings after its last record, then sends
+       records 8, 5, 3 and 0 crossings old. A second spell of 1,539
+       crossings does the same after ``since`` has saturated. Nothing may be
+       counted late or out of order.
+     - Acceptance, PX-DR-1
+   * - ``mem_error``
+     - Two bits flipped in a stored record (record missing, ``MEM_ERROR``),
+       one bit in another (record intact, counter 28), two bits in the table
+       row of ``t`` (events reading it as row ``t`` or ``t - 1`` have no
+       hits and ``MEM_ERROR``, BX 4,095 only for row ``t``), one bit in
+       another row (counter 30), and a double error among the 3 records read
+       under ``SIZE_LIMIT`` 3 (``MEM_ERROR`` and ``TRUNCATED``, 2 hits)
+     - Readout, Trigger, Errors, Counters
+   * - ``scoreboard``
+     - Self-test of the scoreboard, as above
+     -
+   * - ``model_self``
+     - Code table distances, CRC against long division and the CRC-8/GSM-A
+       check values, word fields, configuration checks, window content,
+       order and late drops, the quiet spell, BX wrap after a smaller ``N``,
+       the orbit rule, and the queue count with a run taking the last entry
+     -
+
+Results
+-------
+
+``make px-top-test`` builds the harness (about a minute) and runs 61 runs
+(20 tests on three seeds and ``model_self``) side by side, ``PX_TOP_JOBS``
+at a time (4 by default). The reference test runs its full 100,000
+crossings. Failing runs listed in ``dv/px/known_failures.tsv`` are reported
+and do not fail the target.
+
+The file list ``rtl/px/sl_px.f`` does not yet name the trigger and readout
+units, so the build was given every file under ``rtl/px`` through
+``PX_F``. Measured with ``make px-top-test PX_TOP_JOBS=3 PX_F=<that list>``
+on seeds 1 to 3, which took about 2 minutes, against the RTL as it stood
+when this note was written. All 61 runs passed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Measured
+     - Target
+   * - Events compared, reference load
+     - 2,471 to 2,499 events and about 320,000 records per seed, every event
+       exact, no record dropped and no trigger skipped by the counters
+     - every event exact, no drop, no skip
+   * - Events compared, all runs
+     - 19,548, every header, hit and trailer as the model predicts
+     - exact
+   * - Header latency with an empty queue
+     - ``k + 3`` at most, over 10,934 such triggers
+     - ``k + 3``
+   * - ``busy``
+     - 36.5 million cycles compared, every one as the replayed queue count
+       predicts
+     - exact
+   * - IDLE words while entries wait
+     - none
+     - none, except one per double-error record
+   * - Sustained rate
+     - 4 records per crossing in every group, 96,000 records per seed, none
+       dropped, no drain held
+     - 4 per crossing
+   * - Memory faults
+     - 15 placed (5 per seed), each with the predicted event, flags and
+       counters 28 to 31
+     - as predicted
+   * - Scoreboard self-test
+     - 17 of 17 mutations caught on each seed
+     - all
+   * - Other tests
+     - every flag, CRC, skip run, RESYNC discard, register and counter read
+       as the model predicts
+     - exact
+
+Every test was also run on seeds 4 to 9 outside the make target, and every
+run passed.
+
+Known issues
+------------
+
+None of the runs fails, so ``dv/px/known_failures.tsv`` lists no run. The
+RESYNC of ``skip_resync`` has so far always found the readout between two
+skipped events, so the case of a skipped event ended by a RESYNC trailer
+has not been seen.
