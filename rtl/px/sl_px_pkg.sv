@@ -69,7 +69,6 @@ package sl_px_pkg;
   localparam logic [BxW-1:0] SkipBx = 12'hFFF;  // label of a skipped trigger
 
   // SLOT SCHEDULE
-  localparam logic [CycleW-1:0] CycOut = 3'd0;
   localparam logic [CycleW-1:0] CycFcmdSample0 = 3'd4;
   localparam logic [CycleW-1:0] CycFcmdDecode = 3'd7;
   localparam logic [CycleW-1:0] CycCloseRead = 3'd3;  // lanes read the closing count
