@@ -31,8 +31,9 @@ PART_top := top-test encoder-check TOP_JOBS=6
 PART_mutants := mutants
 PART_coverage := coverage
 PART_fi := fi-ci FI_BUILD_JOBS=4
-CI_LANES := checks formal unit+coverage top+fi mutants
-TEST_LANES := tables unit top
+PART_px := px-lint px-elab px-regs-check -j 2 px-unit px-top-test PX_TOP_JOBS=3
+CI_LANES := checks formal unit+coverage top+fi mutants px
+TEST_LANES := tables unit top px
 
 define run_lanes
 	@rm -rf $(PART_LOG); mkdir -p $(PART_LOG)

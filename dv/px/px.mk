@@ -28,7 +28,7 @@ $(addprefix px-unit-,$(PX_UNITS)): px-unit-%:
 	$(BUILD)/px/unit/$*/tb +verilator+rand+reset+2 +verilator+seed+7 | tee $(BUILD)/px/unit/$*/run.log
 	@grep -q "tb_sl_px_$*: PASS" $(BUILD)/px/unit/$*/run.log
 
--include dv/px/top/top.mk
+include dv/px/top/top.mk
 -include dv/px/murphi/model.mk
 -include dv/px/fi/fi.mk
 -include dv/px/cov/cov.mk
