@@ -335,3 +335,161 @@ None of the runs fails, so ``dv/px/known_failures.tsv`` lists no run. The
 RESYNC of ``skip_resync`` has so far always found the readout between two
 skipped events, so the case of a skipped event ended by a RESYNC trailer
 has not been seen.
+
+Coverage
+--------
+
+``make px-coverage`` builds the top-level harness and the ``lane`` and
+``slow`` unit testbenches with Verilator line, branch and user coverage in
+``$(BUILD)/px/cov``. It runs every test of ``px-top-test`` on its first seed
+and the two testbenches, merges the data files and checks them with
+``dv/px/cov/report.py``, which reports every file of ``rtl/px`` and every
+file of ``rtl/prim`` that the block uses, per file and per unit. The target
+fails when
+
+- lines or branches fall below 90% over these files,
+- a cover point is not hit,
+- a data file is missing or empty, or holds a line that cannot be parsed,
+- an exclusion matches no line or was hit,
+- a run fails that ``dv/px/known_failures.tsv`` does not list.
+
+A file under ``rtl/px`` that ``rtl/px/sl_px.f`` does not list is appended to
+the build's own file list, and the target names it. The other unit
+testbenches are left out. They add only the three-bit branch of the SEC-DED
+decoder, which they reach by decoding words that were never written, and
+the readout testbench took 13 minutes to build with coverage.
+
+Cover points
+~~~~~~~~~~~~
+
+The test plan's cover points are ``cover property`` statements in
+``dv/px/cov/sl_px_cover.sv``, bound into the RTL. A point in a module with
+several instances, such as the eight lanes, adds their hits.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bound into
+     - Cover points
+   * - ``sl_px_hit_lane``
+     - Each acceptance outcome (accepted, masked, late, out of order,
+       full), a record accepted at an age of exactly ``D``, a record in the
+       check stage dropped by a RESYNC, a full memory
+   * - ``sl_px_fcmd_decode``
+     - Each command, a reserved code, a corrected and a detected code
+   * - ``sl_px_slot_count``
+     - ORBIT_START on time, early (in the second half of the orbit) and late
+       (in the first half), the wrap after BX ``N - 1``, a phase error
+   * - ``sl_px_run_cfg``
+     - A shadow set applied and one refused
+   * - ``sl_px_trigger``, ``sl_px_skip_runs``
+     - A full queue, a skipped trigger, a run entering the queue alone and
+       with the crossing's trigger skipped, four runs waiting, a fifth run,
+       a COUNTER_RESET inside a run, a RESYNC that drops queued entries, one
+       that drops waiting runs and one right after a capture, ``busy``
+       rising and falling
+   * - ``sl_px_readout``
+     - An event with hits and no flag, each of ``SKIPPED``, ``NO_DATA``,
+       ``TRUNCATED``, ``HITS_LOST`` and ``MEM_ERROR``, a record dropped for a
+       double error, a RESYNC trailer after hit words
+   * - ``sl_px_counters``, ``sl_px_regfile``
+     - A saturated counter taking another event, ``CLEAR_COUNTERS``,
+       unmapped reads and writes, shadow writes
+   * - ``sl_px_top``
+     - A header by ``k + 3`` after a trigger met an idle queue, the first
+       slot after a reset that cut a running block, single and double errors
+       in the hit memory and in the other buffers
+
+Verilator counts a cover point only while assertions are on, and the
+harness turns them off through a reset. The reset point is therefore kept
+in two flops without a reset and counted at the next first slot.
+
+Exclusions
+~~~~~~~~~~
+
+Every excluded line is listed with its reason in
+``dv/px/cov/exclusions.tsv``:
+
+- the constant functions of ``sl_crc8``, ``sl_secded_enc`` and
+  ``sl_secded_dec``, which run only at elaboration,
+- three case defaults that cannot be reached, in the received-byte case of
+  ``sl_i2c_target`` and in the shadow write case and ``config_byte`` of
+  ``sl_px_regfile``, which are only entered for the ten offsets they name,
+- the function ``maj3`` of ``sl_px_trigger``, which is never called.
+
+Verilator counts lines of procedural code only, so continuous assignments
+are measured through the branches of their conditional operators, and
+``sl_px_top``, the package, ``sl_px_fcmd_decode``, the RAM wrappers and the
+queue entry encoder and decoder have no points. Verilator 5.052 also never
+counts a line that leaves a function by an early ``return``, which we
+confirmed on a ten-line example. The 15 lines and 4 branches reported missed
+in ``sl_px_regfile`` belong to the branches of ``decode`` and
+``config_byte`` that end in such a return. They are not excluded, because
+the register accesses of the tests reach them.
+
+Results
+~~~~~~~
+
+Measured with ``make px-coverage`` against the RTL and tests as they stood
+when this note was written. All 22 runs passed, and the target took 6.5
+minutes on a shared machine at a load of about 20.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Lines
+     - Branches
+   * - Timing
+     - 67 of 67, 100%
+     - 30 of 30, 100%
+   * - Hit input
+     - 105 of 105, 100%
+     - 42 of 42, 100%
+   * - Hit memory
+     - 28 of 28, 100%
+     - 8 of 8, 100%
+   * - BX table
+     - 32 of 32, 100%
+     - 6 of 6, 100%
+   * - Trigger
+     - 220 of 223, 98.7%
+     - 77 of 80, 96.2%
+   * - Readout
+     - 154 of 154, 100%
+     - 62 of 62, 100%
+   * - Slow control
+     - 103 of 118, 87.3%
+     - 36 of 40, 90.0%
+   * - Primitives
+     - 122 of 124, 98.4%
+     - 24 of 24, 100%
+   * - Total
+     - 831 of 851, 97.6%
+     - 285 of 292, 97.6%
+
+52 of the 53 cover points were hit, so the target fails. The saturated
+counter is hit only by the ``slow`` testbench, and the poisoned write of a
+lane FIFO double error only by the ``lane`` testbench.
+
+Coverage holes
+~~~~~~~~~~~~~~
+
+- No test sends a RESYNC while skip runs wait in the skip FIFO, which
+  counter 44 adds (``c_resync_drops_runs``). A variant of ``skip_resync``
+  that sends the RESYNC while the queue is still full, before the first
+  skipped event reaches the links, would reach it.
+- A single error written back in the head and next stages of the trigger
+  queue (``sl_px_trig_queue``, lines 188, 189, 193 and 194) needs a fault
+  in the queue macro while entries wait. The harness places faults in the
+  hit memory and the BX table only, and ``mem_error`` would reach these
+  lines with a flip in the queue macro.
+- A skip run closed at 65,535 triggers (``sl_px_skip_runs``, lines 79 and
+  80) needs the queue held full for as many crossings. At the top level the
+  readout retires an entry long before that, so it needs a testbench that
+  holds off the pops, such as the trigger unit testbench.
+- The three-bit branch of ``sl_secded_dec`` (lines 59 and 60) needs three
+  flipped bits in one word whose syndrome lies past the last position. A
+  three-bit fault of that kind in ``mem_error`` would reach it.
+- No top-level test drives a counter to 0xFFFF. A drain offering a late
+  record in every cycle for 8,192 crossings would.

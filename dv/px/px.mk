@@ -31,7 +31,8 @@ $(addprefix px-unit-,$(PX_UNITS)): px-unit-%:
 include dv/px/top/top.mk
 -include dv/px/murphi/model.mk
 -include dv/px/fi/fi.mk
--include dv/px/cov/cov.mk
+include dv/px/cov/cov.mk
+-include dv/px/mutants/mutants.mk
 
 .PHONY: px-regs-check
 px-regs-check:
