@@ -297,6 +297,9 @@ captured in crossing ``k + 1`` and holds:
   from ``s`` on, and its BX label is 4,095 if crossing ``t`` is before
   ``s``.
 
+A trigger with ``t = s`` is not ``NO_DATA`` and holds every record of its
+window, because the buffer held nothing before ``s``.
+
 A double error in the table row of crossing ``t - 1`` or of any crossing of
 the window gives an event without hits, with ``MEM_ERROR`` set and, if the
 row of ``t`` is among them, BX label 4,095.
@@ -691,6 +694,11 @@ Meeting requests
      - Impossible, one code per crossing.
    * - A skip run and the crossing's trigger for the last queue entry
      - The run enters the queue and the trigger is skipped.
+   * - Two skip runs waiting and room for two entries
+     - The oldest run enters the queue, and the crossing's trigger is
+       skipped behind the other run.
+   * - An event sent whole in the crossing it was captured in
+     - No record from its start on is freed in that crossing.
    * - COUNTER_RESET while a skip run is open
      - The run is closed. The next trigger gets number 0, whether it is
        skipped or captured.

@@ -49,6 +49,14 @@ the memory. A skip entry carries, as its start, the free value of an empty
 queue in the crossing it entered the queue, so the pointer never moves
 backwards.
 
+A lane writes the count of a record taken in cycle ``k`` by the end of
+cycle ``k + 3``, so the closing read in cycle 3 sees a record taken in cycle
+7 of the crossing before. The last accepted timestamp is open until its
+crossing is closed. The free-pointer row is read in cycle 0, ahead of the
+capture rows, because an event captured in a crossing can be sent whole
+before a later read of that crossing would answer, and the pointer would
+then step back to the row of the crossing before.
+
 The count array of each lane is cleared entry by entry ahead of use after
 reset and RESYNC. The lane corrects a record at the port check, where the
 acceptance rules need its fields, and again when it leaves the FIFO, so
@@ -365,6 +373,111 @@ matches the rows actually written for every row at least ``D + 2``
 crossings old. That covers every row the trigger unit asks for.
 Corrections and double errors are counted for written rows only, because
 the others may hold any content from power-up.
+
+Trigger unit
+------------
+
+``sl_px_trigger`` holds the capture (``sl_px_capture``), the skip FIFO
+(``sl_px_skip_runs``), the queue (``sl_px_trig_queue``) and, in its own
+triplicated register, the queue count, the entries that entered in this
+crossing, busy and the free pointers. Each copy's next value comes from the
+voted state and that copy's ``tick``, ``rcfg``, ``cmd``, ``trig``, ``pop``
+and ``retire``.
+
+Row ``c - L - 2`` is both the free-pointer row of crossing ``c`` and row
+``t - 1`` of the trigger captured in ``c``, so it is read once, in cycle 0.
+Rows ``t`` to ``t + W - 1`` follow in cycles 1 to ``W``, and the last row
+is back in cycle ``W + 2``. A row not written since the start gives the
+start value 0 and BX label 4,095, and its double-error flag is ignored
+because such a row may hold anything. A double error in a written row of
+the capture empties the event and sets ``MEM_ERROR``, and in the free row
+it also keeps the free value of the previous crossing. HITS_LOST is the OR
+of the lost marks of the clean written rows.
+
+In cycle 0 the unit takes the count after the strobe's ``retire``, moves
+the oldest run into the queue if the count is below 32, then captures the
+trigger or adds it to the skip FIFO. The run is written in cycle 3 with the
+free value read in cycle 2 as its start and stop, and the capture is
+written in cycle 7. Both count from cycle 0 of the next crossing. The count
+drives ``QUEUE_LEVEL``, and ``busy`` is loaded from it at the end of
+cycle 1.
+
+Entries are 217 bits, stored as four SEC-DED segments of 55 bits (62-bit
+codes, 248 of the 256 macro bits) in one ``fakeram7_64x256`` behind
+``sl_px_queue_ram``. The head and next stages are codeword registers filled
+from the macro in cycles without a write. The head is decoded on the way
+out, so an upset there never reaches ``head``, and a stage with a single
+error is written back corrected, so each error is counted once. An entry
+with a double error leaves as an empty event with ``MEM_ERROR``, never as a
+skip run, and holds the free pointers. The head stage is refilled only in a
+cycle without a pop, so after a pop the next head is valid two cycles
+later. A capture into an empty queue is the head from cycle 2 of the next
+crossing.
+
+The free pointers follow the rule of the Pointers section, and they hold
+whenever the next value is not known yet (a head being fetched, or the
+entry behind a skip head not yet staged).
+
+A RESYNC empties the queue, the skip FIFO and the stages in cycle 0 of
+crossing ``r + 1``. The readout pops, in that cycle, an entry whose header
+it wrote, so the entries still stored are those dropped unseen.
+``discard_o`` carries their number plus the runs still waiting in cycle 1.
+A skip entry that had sent some of its events and had none open at the
+RESYNC counts as dropped.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Meaning
+   * - ``busy_o``
+     - Voted busy, from cycle 2 to cycle 1 of the next crossing.
+   * - ``level_o``
+     - Queue count of the crossing, for ``QUEUE_LEVEL``.
+   * - ``discard_o``
+     - Entries dropped by a RESYNC, in cycle 1, otherwise zero.
+
+Readout
+-------
+
+``sl_px_read_seq`` keeps the event state in one triplicated register:
+open event, records left, the record to request, records requested, the
+requests in flight, the pending trailer of an event without reads, the pop
+and the event index of a skip entry. The CRC, the hit count, TRUNCATED,
+MEM_ERROR and the groups of the requests in flight are payload in one copy.
+
+The header is written in the head's first valid cycle if the output FIFO
+has room for two words. If that cycle is a read slot the first record is
+requested at once, straight from the head through the group scan, and later
+requests are set one cycle ahead. ``sl_px_group_scan`` finds the next
+non-empty range in the cycle of a request, so an empty group costs no read
+slot. A response becomes a hit word in the cycle it arrives. The last one
+is written together with the trailer, and the pop goes out in that cycle.
+An event boundary therefore costs one read slot and brings two words, which
+keeps the output ahead of the links. With two slots lost per boundary the
+readout only just keeps up, and we saw a dropped record surface as an IDLE
+word after its event had ended.
+
+The FIFO level, the trailer of the open event and the requests in flight
+never exceed 16 words. A header needs room for itself and its trailer, and
+a request one word, so a trailer (including a RESYNC trailer) always fits.
+``SIZE_LIMIT`` counts requested records, so a record lost to a double error
+still counts.
+
+The output FIFO (``sl_px_out_fifo``) holds 16 words of 33 bits, the word
+and a mark for the last trailer of an entry, as 40-bit SEC-DED codes in
+flops with two write ports. In cycle 7 the four oldest words are decoded
+into the ``out_data`` register, and the triplicated strobe and ``retire``
+(the marks among those words) are set for cycle 0.
+
+At a RESYNC the open event's trailer is written with RESYNC set in cycle 0
+of ``r + 1`` from the words written so far, and the pop leaves in the same
+cycle. A request set for that cycle is withheld, and responses still due
+are ignored.
+
+The first request of an event runs from the trigger unit's head stage,
+through its decoder and the group scan, to the hit-memory macro address in
+one cycle. It is the longest path of the two units.
 
 Slow control
 ------------

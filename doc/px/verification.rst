@@ -259,8 +259,37 @@ Each random test runs on seeds 1, 2 and 3.
        row of ``t`` (events reading it as row ``t`` or ``t - 1`` have no
        hits and ``MEM_ERROR``, BX 4,095 only for row ``t``), one bit in
        another row (counter 30), and a double error among the 3 records read
-       under ``SIZE_LIMIT`` 3 (``MEM_ERROR`` and ``TRUNCATED``, 2 hits)
+       under ``SIZE_LIMIT`` 3 (``MEM_ERROR`` and ``TRUNCATED``, 2 hits).
+       Three bits flipped in a record, a different set on each seed. The
+       specification covers only one and two bits, so the record may be sent
+       with any content or dropped, ``MEM_ERROR`` and counters 28 and 29 are
+       left open, and the event must keep its framing (hit count and CRC of
+       the words sent) with the next event exact.
      - Readout, Trigger, Errors, Counters
+   * - ``queue_error``
+     - Three events of 128 hits hold the head of the queue while two small
+       entries wait behind them. One bit of each waiting entry is flipped in
+       the queue macro, chosen among the bits its write raised from 0 to 1,
+       so that it is a bit the entry uses. Both events must be exact, and
+       counter 30 must add one or two per entry, because the specification
+       does not say how often a waiting entry is read.
+     - Errors, Counters
+   * - ``resync_runs``
+     - 32 events of 128 hits fill the queue, and 6 triggers behind them and
+       one or two pairs after a COUNTER_RESET each form two or three skip
+       runs. The RESYNC comes 10 to 12 crossings after the header of the
+       second event shows on the links, with the queue full and every run
+       waiting. The second event must end with ``RESYNC``, no skipped event
+       may leave, and counter 44 must read exactly 31 plus the runs.
+       ``NO_DATA`` and normal events follow.
+     - RESYNC, Queue, skipped triggers and busy, Counters
+   * - ``saturate``
+     - Group 0 offers a record from the future in every cycle for 12,000
+       crossings. Counter 0 must read 0xFFFF after 8,192 crossings and again
+       after more late records, 0 after ``CLEAR_COUNTERS``, and 800 after
+       another 100 crossings of late records. The other groups carry light
+       traffic and events throughout.
+     - Counters, Acceptance
    * - ``scoreboard``
      - Self-test of the scoreboard, as above
      -
@@ -327,6 +356,222 @@ when this note was written. All 61 runs passed.
 
 Every test was also run on seeds 4 to 9 outside the make target, and every
 run passed.
+
+Protocol models
+---------------
+
+The buffer protocol is model-checked with rumur in two Murphi models in
+``dv/px/murphi``, written from the interface specification and the
+microarchitecture note without reading the RTL. ``make model`` installs
+rumur from the Debian archive if it is missing, builds each verifier with
+``cc -O2 -mcx16`` and runs every model at several small sizes, given in
+``dv/px/murphi/model.mk`` as overrides of the model constants. A run
+passes only if rumur explores every state and reports no failed assertion
+or invariant, no read of an undefined value, no deadlock and no cover left
+unhit. Four more runs put a model outside a rule and pass only if it stops
+on the expected error. The target runs outside CI.
+
+Buffer model
+~~~~~~~~~~~~
+
+``sl_px_buffer.m`` works in crossings and messages. One rule is the
+crossing boundary, with the command decoded in the crossing that ends
+(IDLE, TRIGGER, RESYNC or COUNTER_RESET). It ages the records, closes
+crossing ``c - D - 1`` into a table row and sets the free pointer of an
+empty queue. Between two boundaries the model interleaves record arrivals
+in every group, the crossing's skip run and trigger capture, and events
+popped by the readout. Each group has the reservation, write, closing and
+free pointers, the count entries of the open crossings with their lost
+marks, and the last accepted timestamp. The queue holds events and skip
+entries, and the skip FIFO holds runs.
+
+We made these modelling choices:
+
+- Time is relative. Table rows, count entries and ages are indexed by
+  crossings ago, and every pointer of a group is rebased so that its free
+  pointer is 0. The mod 512 arithmetic of timestamps is left to the
+  testbench.
+- Table rows not written since the start, memory slots outside the held
+  records and fields that a queue entry does not use are undefined, so
+  reading one is an error. RESYNC undefines the whole table, as the block
+  leaves stale rows behind.
+- The writer is as late as the lane FIFO allows. A record taken in
+  crossing ``x`` is written at the end of crossing ``x + 2``.
+- A drain offers records of age 0 to ``D + 1``. Records accepted or
+  dropped for a full memory are limited per crossing (``ARRIVALS``), and
+  ``hit_ready`` is not modelled.
+- The readout reads and pops the head in one step, at any time after the
+  capture, including the capture crossing. A skip entry sends all its
+  events in that step. A reader stall is a step not taken.
+- Ghost state holds the age of every held record and of the last freed
+  one, the crossings with a record dropped for a full memory, and a log of
+  the triggers not yet answered, with their kind and event number.
+
+The model checks that:
+
+- no record is reserved over a record of a queued event, and the free
+  pointer never moves backwards, past the closing pointer or past the start
+  of a queued entry;
+- after each closing, the closing pointer lies just after the last record
+  of the closed crossing;
+- each captured range holds exactly the accepted records of its window, in
+  order (every record inside is in the window, the record before is older,
+  the record after is younger, and no record of the window was freed
+  before the capture);
+- the readout reads only written records;
+- every event leaves in trigger order with the kind (event or skipped) and
+  event number of the logged trigger, where a trigger that meets a full
+  skip FIFO with its last run closed is lost and leaves the log;
+- ``HITS_LOST`` is set exactly when a record of the window was dropped for a
+  full memory (in ``buffer-lost``);
+- the free pointer is the start of the queue head whenever the queue holds
+  an entry, and queued starts are in order;
+- from every state, a state with an empty queue, no skip run and every
+  trigger answered can be reached (rumur liveness).
+
+Pipeline model
+~~~~~~~~~~~~~~
+
+``sl_px_pipeline.m`` follows one group cycle by cycle through the slot
+schedule of the microarchitecture note. One rule is one core cycle, with
+the accepted record, the table read, the readout step and the decode as its
+inputs. It has the lane FIFO with one write slot in cycle 6 (so a record
+is written at the latest in cycle 6 of the second crossing after it was
+taken, as with a full FIFO of 8), the count update ``COUNT_DELAY`` cycles
+after a record is taken, the closing read and clear in cycle 3 and the row
+write in cycle 6, table reads in cycles 0 to 5 answered 2 cycles later,
+the queue decision and skip entry in cycle 0, the capture entering the
+queue when its rows arrive, readout reads in the odd cycles and the pop
+pulse after which the head is not valid for a cycle. The free pointer of
+an empty queue is a register loaded from the free-row response, and a skip
+entry takes its start from that register. The readout may take an entry
+in the cycle after it enters the queue, earlier than the trigger unit of
+the microarchitecture note hands it over, so that design is covered.
+Records that the lane drops change nothing in this model and are left to
+the buffer model.
+
+It checks that the count read in cycle 3 includes every record of the
+closing crossing, with no increment for it still in flight, that every row
+read as written since the start has been written in an earlier cycle, that
+the readout reads only written records, and the free pointer, closing
+pointer and capture checks of the buffer model.
+
+Runs
+~~~~
+
+Measured with ``make model`` (2 threads per run) on a machine loaded by
+other jobs. The whole target took about 6 minutes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Size
+     - States
+     - Time
+   * - ``buffer-window``
+     - 1 group, 4 records, ``D = 1``, ``W = 1``, ``L = 5``, 2 records per
+       crossing, queue of 2, one run of one trigger
+     - 287,141
+     - 12 s
+   * - ``buffer-wide``
+     - as above with ``W = 2``, ``L = 6``, 1 record per crossing
+     - 235,600
+     - 11 s
+   * - ``buffer-triggers``
+     - 1 record, ``D = 0``, ``L = 4``, two runs of up to two triggers,
+       event numbers mod 4, COUNTER_RESET
+     - 1,900,712
+     - 68 s
+   * - ``buffer-lost``
+     - 3 records, ``D = 0``, ``L = 4``, lost marks and ``HITS_LOST``
+     - 1,044,482
+     - 44 s
+   * - ``buffer-groups``
+     - 2 groups of 2 records, ``D = 0``, ``L = 4``
+     - 485,516
+     - 35 s
+   * - ``pipeline-window``
+     - 3 records, ``D = 1``, ``W = 1``, ``L = 5``, count update after 3
+       cycles
+     - 3,395,426
+     - 113 s
+   * - ``pipeline-wide``
+     - 2 records, ``D = 0``, ``W = 2``, ``L = 5``
+     - 380,625
+     - 10 s
+
+Every run passed. The counterexample runs stop on their expected error:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Setting
+     - Error
+   * - ``buffer-short-latency``
+     - ``L = D + W``
+     - record read before it was written
+   * - ``pipeline-short-latency``
+     - ``L = D + W - 1``
+     - table row read before its closing write
+   * - ``pipeline-slow-count``
+     - count update 4 cycles after the record is taken
+     - count read before a record of its crossing was counted
+   * - ``pipeline-free-row-late``
+     - free-pointer row read in any of cycles 0 to 5
+     - free pointer moved backwards
+
+We also edited five faults into the buffer model by hand, and each was
+caught. The full test against the write pointer instead of the reservation
+pointer (PX-DR-3) breaks the pointer order. Row reads without the
+written-since-start test (PX-DR-2) read an undefined row. The empty-queue
+free pointer one row late frees a window record before its event. A start
+taken from row ``t`` instead of ``t - 1`` misses a record at the start of
+the event. A trigger queued while a run waits breaks the numbering, which
+shows only with two runs.
+
+Findings and decisions
+~~~~~~~~~~~~~~~~~~~~~~
+
+- The free pointer can move backwards in the pipeline. An event captured
+  in crossing ``c`` from row ``c - L - 2`` can be popped (an empty event
+  needs only a header and a trailer) before the free-row read of the same
+  crossing has answered. The queue is then empty, and the free pointer
+  takes the register of the previous crossing, row ``c - L - 3``. Records
+  of crossing ``c - L - 2`` may already have been overwritten, and the lane
+  then sees more than 512 held records. The free-pointer row must be read
+  in cycle 0 and the capture rows after it, as the Trigger unit section of
+  the microarchitecture note now does (row ``c - L - 2`` serves both), and
+  the model checks that schedule. A pointer that ignores values behind it
+  would also work at full size, where a crossing adds at most 8 records,
+  but it is ambiguous when a crossing fills the memory, as it can in the
+  model.
+- The closing read in cycle 3 sees a record taken in cycle 7 of crossing
+  ``b + D`` only if the lane writes its count by the end of the third
+  cycle after it was taken. With 4 cycles the increment lands in the entry
+  after it was cleared, so the record is counted in the row of a later
+  crossing and the ranges of the events in between are shifted.
+- A trigger with ``t = s`` needs row ``s - 1``, which is not written. The
+  start value is then the right start, and the event is not ``NO_DATA``.
+  The interface rule (``NO_DATA`` for ``t`` before ``s``) is what we check.
+- The table alone needs ``L >= D + W``. The writer needs ``L >= D + W + 1``
+  in the buffer model, whose writer and readout timing is coarse, and
+  ``L >= D + W`` cycle by cycle with the schedule above. The rule
+  ``L >= D + W + 3`` leaves at least two crossings of margin.
+- The lane keeps the last accepted timestamp with an open flag that the
+  closing of its crossing clears, so the order check never compares
+  timestamps of a closed crossing.
+- A trigger that finds room in the queue but a run still waiting is
+  skipped. This arises only when two runs wait and the queue has room for
+  two entries, because one run enters per crossing.
+
+The models leave out BX labels, ``SIZE_LIMIT``, ``MEM_ERROR`` and every
+SEC-DED path, the group mask, ``busy``, the output FIFO, resets, upsets,
+configuration changes at RESYNC (each run has one configuration) and
+event numbers wider than 2 bits. The pipeline model has one group and no
+RESYNC or COUNTER_RESET, and it does not model a port conflict on the
+count array.
 
 Known issues
 ------------
