@@ -664,11 +664,17 @@ Errors
        the read counts it again (29).
    * - Double error in a record at the port check
      - Record dropped before it gets an address, counted (31)
+   * - Three or more flipped bits in one hit-memory word
+     - Beyond the code. The record is either sent with wrong content and
+       counted as a single error (28), or dropped as a double error (29,
+       ``MEM_ERROR``). The event keeps a correct hit count and CRC over the
+       words sent, and no other event is affected.
    * - Double error in a count entry
      - Counted (31). The count of that crossing may be wrong.
    * - Single error in a count array, BX table row, label history, queue
        entry or output FIFO word
-     - Corrected and counted (30)
+     - Corrected and counted (30). A queue entry may be read, and its
+       error counted, once or twice while it waits.
    * - Double error in a BX table row of a window or of ``t - 1``
      - Event without hits, ``MEM_ERROR``, counted (31)
    * - Double error in the BX table row read for the free pointer
