@@ -290,6 +290,45 @@ Each random test runs on seeds 1, 2 and 3.
        another 100 crossings of late records. The other groups carry light
        traffic and events throughout.
      - Counters, Acceptance
+   * - ``free_order``
+     - ``L = 500``, ``W = 1``, ``D = 0``. Group 0 offers 4 records per
+       crossing, so its memory stays full, and sends nothing in crossing
+       ``x + 1``. The trigger for ``t = x + 1`` meets an idle queue and gives
+       an empty event. The 17 crossings around its capture are triggered
+       one by one, and later events must be exact, with every drop counted
+       as full and every accepted record sent.
+     - Acceptance rule 4, Meeting requests, ``pipeline-free-row-late``
+   * - ``count_cycle7``
+     - ``D = 2``, ``W = 1``, ``L = 16``. A record of crossing ``t`` is taken
+       in cycle 7 of crossing ``t + 2``, 100 crossings after the start, and
+       triggers ask for ``t`` and ``t + 1``. The hit must be in the event of
+       ``t`` only. Eight such records, one per group.
+     - Closing, Meeting requests, ``pipeline-slow-count``
+   * - ``start_window``
+     - Records of crossing ``s`` after reset (stamped by hand, since ``ts``
+       reads 511 in cycle 0 of the first slot) and after a RESYNC, then
+       triggers for ``t = s - 1`` (``NO_DATA``, BX 4,095) and ``t = s`` (no
+       flag, the BX label of ``s``), both with every record of ``s``.
+       Records taken around the RESYNC must not appear.
+     - Trigger, RESYNC, the hand-edited fault without the written-since-start
+       test of the buffer model
+   * - ``margin``
+     - A shadow set with ``L = D + W + 2`` is refused with
+       ``CONFIG_REFUSED`` and the active set read back unchanged, then
+       ``D = 24``, ``W = 4``, ``L = 31`` is applied. A record of the first and
+       of the last window crossing is taken at age ``D`` in cycle 7, and
+       both must be in the event.
+     - Configuration, ``buffer-short-latency``, ``pipeline-short-latency``
+   * - ``two_runs``
+     - An event of about 410 hits heads a full queue of 31 empty events. Triggers form a
+       run, a COUNTER_RESET and a second run. The long event's trailer is
+       placed from the links so that two entries leave in one strobe while
+       both runs wait (a first run of one trigger takes a single free entry
+       when needed). The oldest run enters, the crossing's trigger is a
+       ``SKIPPED`` event numbered after the second run, and numbers stay
+       contiguous.
+     - Queue, skipped triggers and busy, Meeting requests, the hand-edited
+       fault that queues a trigger while a run waits
    * - ``scoreboard``
      - Self-test of the scoreboard, as above
      -
@@ -303,17 +342,16 @@ Each random test runs on seeds 1, 2 and 3.
 Results
 -------
 
-``make px-top-test`` builds the harness (about a minute) and runs 61 runs
-(20 tests on three seeds and ``model_self``) side by side, ``PX_TOP_JOBS``
+``make px-top-test`` builds the harness (about a minute) and runs 70 runs
+(23 tests on three seeds and ``model_self``) side by side, ``PX_TOP_JOBS``
 at a time (4 by default). The reference test runs its full 100,000
 crossings. Failing runs listed in ``dv/px/known_failures.tsv`` are reported
 and do not fail the target.
 
-The file list ``rtl/px/sl_px.f`` does not yet name the trigger and readout
-units, so the build was given every file under ``rtl/px`` through
-``PX_F``. Measured with ``make px-top-test PX_TOP_JOBS=3 PX_F=<that list>``
-on seeds 1 to 3, which took about 2 minutes, against the RTL as it stood
-when this note was written. All 61 runs passed.
+Measured with ``make px-top-test PX_TOP_JOBS=2`` on seeds 1 to 3 against
+the RTL as it stood when this note was written. The runs took 222 seconds
+after the build on a shared machine at a load of about 25, and all 70
+passed.
 
 .. list-table::
    :header-rows: 1
@@ -326,13 +364,14 @@ when this note was written. All 61 runs passed.
        exact, no record dropped and no trigger skipped by the counters
      - every event exact, no drop, no skip
    * - Events compared, all runs
-     - 19,548, every header, hit and trailer as the model predicts
+     - 21,130 with 242,226 hit words, every header, hit and trailer as the
+       model predicts
      - exact
    * - Header latency with an empty queue
-     - ``k + 3`` at most, over 10,934 such triggers
+     - ``k + 3`` at most, over 12,380 such triggers
      - ``k + 3``
    * - ``busy``
-     - 36.5 million cycles compared, every one as the replayed queue count
+     - 41.4 million cycles compared, every one as the replayed queue count
        predicts
      - exact
    * - IDLE words while entries wait
@@ -343,9 +382,19 @@ when this note was written. All 61 runs passed.
        dropped, no drain held
      - 4 per crossing
    * - Memory faults
-     - 15 placed (5 per seed), each with the predicted event, flags and
-       counters 28 to 31
+     - 24 placed (8 per seed), each one- and two-bit fault with the predicted
+       event, flags and counters 28 to 31. Each of the three three-bit faults
+       gave a framed event and was counted in counter 28, and each flipped
+       queue entry added exactly one to counter 30.
      - as predicted
+   * - RESYNC with runs waiting
+     - Counter 44 read 34, 33 and 34 on seeds 1 to 3 (31 queue entries and
+       three, two and three runs), no skipped event sent
+     - exact
+   * - Saturated counter
+     - Counter 0 read 0xFFFF twice, 0 after ``CLEAR_COUNTERS`` and 800 after
+       100 crossings of late records, on every seed
+     - 0xFFFF, 0 and 800
    * - Scoreboard self-test
      - 17 of 17 mutations caught on each seed
      - all
@@ -354,8 +403,8 @@ when this note was written. All 61 runs passed.
        as the model predicts
      - exact
 
-Every test was also run on seeds 4 to 9 outside the make target, and every
-run passed.
+``mem_error``, ``queue_error``, ``resync_runs`` and ``saturate`` were also
+run on seeds 4 to 9 outside the make target, and every run passed.
 
 Protocol models
 ---------------

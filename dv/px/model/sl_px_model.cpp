@@ -149,12 +149,13 @@ std::string flag_names(int flags) {
 
 // COUNTERS
 std::pair<int64_t, int64_t> CounterTrack::value(int64_t lo, int64_t hi) const {
-  // Only increments that surely follow every clear that may precede the read count
-  int64_t sure_clear = -kNever;   // latest landing of a clear that surely precedes the read
-  int64_t maybe_clear = -kNever;  // latest start of a clear that may precede it
+  // Only increments that surely follow every clear that may precede the read
+  // count surely, and an increment inside a clear's window may go either way
+  int64_t sure_clear = -kNever;   // latest start of a clear that surely precedes the read
+  int64_t maybe_clear = -kNever;  // latest landing of a clear that may precede it
   for (auto [clear_lo, clear_hi] : clears) {
-    if (clear_hi < lo) sure_clear = std::max(sure_clear, clear_hi);
-    if (clear_lo <= hi) maybe_clear = std::max(maybe_clear, clear_lo);
+    if (clear_hi < lo) sure_clear = std::max(sure_clear, clear_lo);
+    if (clear_lo <= hi) maybe_clear = std::max(maybe_clear, clear_hi);
   }
   int64_t min_value = 0;
   int64_t max_value = 0;
@@ -368,7 +369,7 @@ void Model::run_lanes(const Oracle& oracle) {
   std::vector<const Injection*> row_faults;
   for (const Injection& f : in_.injections) {
     if (f.target == FaultTarget::kHitMemory) memory_faults[f.record] = &f;
-    else row_faults.push_back(&f);
+    else if (f.target == FaultTarget::kTableRow) row_faults.push_back(&f);
   }
 
   size_t next_record = 0;
@@ -720,6 +721,7 @@ QueueResult run_queue(const Model& model, const std::vector<uint16_t>& busy) {
                                      " of a skip run still waiting at the RESYNC was sent");
         result.dropped.push_back({x - 1, x - 1});
       }
+      result.runs_dropped[x - 1] = static_cast<int>(runs.size());
       queue.swap(kept);
       runs.clear();
       result.discarded[x - 1] = {discarded, discarded + open};
@@ -975,6 +977,20 @@ bool model_self_check(std::string* report) {
     expect(q.count[34] == std::make_pair(32, 32) && q.count[40] == std::make_pair(31, 31) &&
                q.count[41] == std::make_pair(32, 32) && q.enter[32] == 40 && q.enter[33] == -1,
            "an entry leaves with its trailer and the run enters in the next crossing");
+  }
+
+  {
+    // Counters saturate, and an increment inside a clear's window may survive it
+    CounterTrack track;
+    track.add(10, 12, 1, 1);
+    track.add(50, 52, 1, 1);
+    track.clears.push_back({40, 60});
+    track.add(100, 102, 1, 1);
+    expect(track.value(30, 35) == std::make_pair<int64_t, int64_t>(1, 1), "counter before the clear");
+    expect(track.value(200, 210) == std::make_pair<int64_t, int64_t>(1, 2), "increment inside a clear window open");
+    CounterTrack late;
+    for (int64_t x = 0; x < 70000; x++) late.add(x, x + 2, 1, 1);
+    expect(late.value(80000, 80000) == std::make_pair<int64_t, int64_t>(0xFFFF, 0xFFFF), "counter saturates");
   }
 
   for (const std::string& e : errors) {

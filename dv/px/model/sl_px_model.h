@@ -156,14 +156,16 @@ struct Access {
   uint8_t data = 0;
 };
 
-// Bits flipped by the testbench in a stored hit-memory word or BX table row
-enum class FaultTarget { kHitMemory, kTableRow };
+// Bits flipped by the testbench in a stored hit-memory word, BX table row
+// or trigger-queue entry
+enum class FaultTarget { kHitMemory, kTableRow, kQueueEntry };
 
 struct Injection {
   FaultTarget target = FaultTarget::kHitMemory;
   int64_t crossing = 0;  // placed in cycle 1 of this crossing
   int64_t record = -1;   // hit memory: index of the handshake in Inputs::records
   int64_t row = -1;      // table: crossing whose row was hit
+  int64_t trigger = -1;  // queue: decode crossing of the trigger whose entry was hit
   int bits = 1;
 };
 
@@ -334,6 +336,7 @@ struct QueueResult {
   std::vector<int64_t> enter;                    // per trigger, crossing its entry entered, -1 for none
   std::map<int64_t, std::pair<int, int>> discarded;  // RESYNC decode crossing -> counter 44 increment, low and high
   std::vector<std::pair<int64_t, int64_t>> dropped;  // (entry crossing, RESYNC crossing) of entries dropped unsent
+  std::map<int64_t, int> runs_dropped;           // RESYNC decode crossing -> skip runs still waiting
   int64_t busy_cycles = 0;                       // busy samples compared
 };
 

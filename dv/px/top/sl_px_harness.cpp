@@ -197,9 +197,10 @@ Harness::Harness(std::vector<Plan> plans, std::string name, uint64_t seed, int a
 
 // MACRO MODELS
 // Every public `mem` array is listed by its scope. The 32-bit arrays of 256
-// words are the hit memory, two banks per group, and the 128-bit ones the
-// BX table. Group and bank are the first and last index in the scope name.
-bool Harness::find_macros() {
+// words are the hit memory, two banks per group, the 128-bit ones the BX
+// table and the 256-bit array of 64 words the trigger queue. Group and bank
+// are the first and last index in the scope name.
+bool Harness::find_macros(bool queue) {
   const VerilatedScopeNameMap* scopes = context_->scopeNameMap();
   if (!scopes) return false;
   for (const auto& [name, scope] : *scopes) {
@@ -216,6 +217,10 @@ bool Harness::find_macros() {
     std::vector<int> indices;
     for (const char* p = name; *p; p++)
       if (*p == '[') indices.push_back(atoi(p + 1));
+    if (var.entBits() == 256 && array.entries == 64) {
+      queue_banks_.push_back(array);
+      continue;
+    }
     if (array.entries != 256 || indices.empty()) continue;
     if (var.entBits() == 32 && indices.size() >= 2 && indices.front() < kGroups) {
       auto& banks = hit_banks_[indices.front()];
@@ -228,11 +233,19 @@ bool Harness::find_macros() {
   }
   for (const auto& banks : hit_banks_)
     if (banks.size() != 2 || !banks[0].data || !banks[1].data) return false;
+  if (queue && queue_banks_.size() != 1) return false;
   return table_banks_.size() == 2 && table_banks_[0].data && table_banks_[1].data;
 }
 
 std::vector<MacroArray>* Harness::macros_of(const Fault& fault) {
-  return fault.target == FaultTarget::kHitMemory ? &hit_banks_[fault.group] : &table_banks_;
+  switch (fault.target) {
+    case FaultTarget::kHitMemory:
+      return &hit_banks_[fault.group];
+    case FaultTarget::kTableRow:
+      return &table_banks_;
+    default:
+      return &queue_banks_;
+  }
 }
 
 Harness::~Harness() {
@@ -268,9 +281,13 @@ bool Harness::run() {
   top_->eval();
   bool ok = true;
   bool faults = false;
-  for (const Plan& plan : plans_) faults |= !plan.faults.empty();
-  if (faults && !find_macros()) {
-    fail("the public mem arrays of the hit-memory and table macros were not found, so no fault can be placed");
+  bool queue = false;
+  for (const Plan& plan : plans_) {
+    faults |= !plan.faults.empty();
+    for (const Fault& fault : plan.faults) queue |= fault.target == FaultTarget::kQueueEntry;
+  }
+  if (faults && !find_macros(queue)) {
+    fail("the public mem arrays of the hit-memory, table or queue macros were not found, so no fault can be placed");
     ok = false;
   }
   for (size_t s = 0; s < plans_.size() && ok; s++) ok = run_segment(s);
@@ -426,6 +443,7 @@ bool Harness::run_segment(size_t index) {
       }
       if (t != fault.at * kSlotCycles + 1) continue;
       std::vector<std::pair<size_t, int>> changed;
+      std::vector<size_t> changed_at;  // offset of the entry in the snapshot
       size_t offset = 0;
       for (size_t b = 0; b < banks.size(); b++) {
         const MacroArray& bank = banks[b];
@@ -433,6 +451,7 @@ bool Harness::run_segment(size_t index) {
           for (int w = 0; w < bank.words; w++)
             if (snapshots[f][offset + e * bank.words + w] != bank.data[e * bank.words + w]) {
               changed.push_back({b, e});
+              changed_at.push_back(offset + static_cast<size_t>(e * bank.words));
               break;
             }
         offset += static_cast<size_t>(bank.entries * bank.words);
@@ -440,7 +459,11 @@ bool Harness::run_segment(size_t index) {
       Injection injection;
       injection.target = fault.target;
       injection.crossing = fault.at;
-      injection.row = fault.row;
+      if (fault.target == FaultTarget::kQueueEntry) {
+        injection.trigger = fault.row;
+      } else {
+        injection.row = fault.row;
+      }
       injection.bits = static_cast<int>(fault.bits.size());
       std::vector<int64_t> records;
       for (size_t i = 0; i < in.records.size(); i++)
@@ -462,10 +485,25 @@ bool Harness::run_segment(size_t index) {
       }
       MacroArray& bank = banks[changed[0].first];
       uint32_t* word = bank.data + changed[0].second * bank.words;
-      for (int bit : fault.bits) word[bit / 32] ^= 1u << (bit % 32);
+      std::vector<int> flips = fault.bits;
+      if (fault.target == FaultTarget::kQueueEntry) {
+        const uint32_t* before = snapshots[f].data() + changed_at[0];
+        std::vector<int> raised;
+        for (int bit = 0; bit < 32 * bank.words; bit++)
+          if ((word[bit / 32] >> (bit % 32) & 1) && !(before[bit / 32] >> (bit % 32) & 1)) raised.push_back(bit);
+        if (raised.size() < fault.bits.size()) {
+          fail(text_of("fault %zu: the queue write raised %zu bits, fewer than the %zu to flip", f, raised.size(),
+                       fault.bits.size()));
+          continue;
+        }
+        for (int& bit : flips) bit = raised[static_cast<size_t>(bit) % raised.size()];
+      }
+      for (int bit : flips) word[bit / 32] ^= 1u << (bit % 32);
       in.injections.push_back(injection);
-      printf("fault %zu: %d bit(s) flipped in %s entry %d in crossing %" PRId64 "\n", f, injection.bits,
-             bank.name.c_str(), changed[0].second, fault.at);
+      std::string positions;
+      for (int bit : flips) positions += (positions.empty() ? "" : ",") + std::to_string(bit);
+      printf("fault %zu: %d bit(s) flipped in %s entry %d in crossing %" PRId64 " (bits %s)\n", f, injection.bits,
+             bank.name.c_str(), changed[0].second, fault.at, positions.c_str());
     }
 
     // INPUTS FOR THE NEXT EDGE

@@ -110,13 +110,16 @@ class Matrix {
 
 // FAULTS IN THE MACRO MODELS
 // The stored word is found as the one entry of the group's hit-memory
-// macros, or of the table macros, that changed between cycle 0 of `watch`
-// and cycle 1 of `at`, where the bits are flipped. For the hit memory the
-// record is the one taken on the group in those crossings.
+// macros, the table macros or the queue macro that changed between cycle 0
+// of `watch` and cycle 1 of `at`, where the bits are flipped. For the hit
+// memory the record is the one taken on the group in those crossings.
+// A queue word may hold bits that no entry uses, so a queue fault flips
+// bits that the write raised from 0 to 1: entry n of `bits` picks the n-th
+// of them, counted from bit 0 and wrapping.
 struct Fault {
   FaultTarget target = FaultTarget::kHitMemory;
   int group = 0;
-  int64_t row = -1;  // table: crossing of the row
+  int64_t row = -1;  // table: crossing of the row, queue: decode crossing of the trigger
   int64_t watch = 0;
   int64_t at = 0;
   std::vector<int> bits;  // positions flipped in the stored word
@@ -242,7 +245,7 @@ class Harness {
  private:
   bool run_segment(size_t index);
   void fail(const std::string& text);
-  bool find_macros();
+  bool find_macros(bool queue);
   std::vector<MacroArray>* macros_of(const Fault& fault);
 
   std::vector<Plan> plans_;
@@ -254,6 +257,7 @@ class Harness {
   FailureLog failures_;
   std::array<std::vector<MacroArray>, kGroups> hit_banks_;  // by bank, address bit 8
   std::vector<MacroArray> table_banks_;
+  std::vector<MacroArray> queue_banks_;
 };
 
 // SCOREBOARD

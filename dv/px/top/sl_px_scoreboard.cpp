@@ -238,6 +238,8 @@ void Scorer::compare() {
     int optional = 0;  // flags a RESYNC cut may leave either way
     int singles = 0;
     int doubles = 0;
+    std::vector<size_t> beyond;  // slots of records with three or more flipped bits
+    int beyond_dropped = 0;
     expected.clear();
     if (t.cls == TriggerClass::kSkipped) {
       expected.push_back(header_word(t.number, kSkipBx));
@@ -273,6 +275,10 @@ void Scorer::compare() {
           break;
         }
         read++;
+        if (hit.flipped >= 3) {
+          beyond.push_back(expected.size());
+          continue;
+        }
         if (hit.flipped >= 2) {
           doubles++;
           continue;
@@ -285,6 +291,19 @@ void Scorer::compare() {
       if (t.lost || missing) flags |= kFlagHitsLost;
       if (truncated) flags |= kFlagTruncated;
       if (doubles) flags |= kFlagMemError;
+
+      // Three flipped bits are beyond SEC-DED: the record may be dropped as
+      // a double error or sent miscorrected, so its slot takes whatever hit
+      // word the count of words shows was sent there, and MEM_ERROR is open.
+      if (!beyond.empty()) {
+        const bool sent = ev.hits.size() + 1 == expected.size() + beyond.size();
+        for (size_t k = 0; k < beyond.size() && sent; k++) {
+          const size_t slot = beyond[k] + k;
+          expected.insert(expected.begin() + static_cast<long>(slot), ev.hits[slot - 1]);
+        }
+        if (!sent) beyond_dropped = static_cast<int>(beyond.size());
+        optional |= kFlagMemError;
+      }
     }
     if (cut) {
       flags |= kFlagResync;
@@ -305,7 +324,12 @@ void Scorer::compare() {
     const int64_t min_amount = cut ? 0 : 1;
     if (singles) model_.counter(kCntMemSingle).add(capture, read_end, min_amount * singles, singles);
     if (doubles) model_.counter(kCntMemDouble).add(capture, read_end, min_amount * doubles, doubles);
-    excused_[s] = doubles;
+    const int unknown = static_cast<int>(beyond.size());
+    if (unknown) {
+      model_.counter(kCntMemSingle).add(capture, read_end, 0, unknown);
+      model_.counter(kCntMemDouble).add(capture, read_end, 0, unknown);
+    }
+    excused_[s] = doubles + beyond_dropped;
 
     // Header and hits
     std::vector<uint32_t> got;
@@ -346,6 +370,17 @@ void Scorer::compare() {
     const bool sure = t.cls == TriggerClass::kCaptured || (k < queue_.decided.size() && queue_.decided[k] == TriggerClass::kCaptured);
     if (t.row_double) model_.counter(kCntBufDouble).add(capture, capture + 2, sure ? t.row_double : 0, t.row_double);
     if (t.row_single) model_.counter(kCntBufSingle).add(capture, capture + 2, sure ? t.row_single : 0, t.row_single);
+  }
+  // Queue entries are corrected when read for the readout, by the strobe of
+  // their trailer at the latest. How often a waiting entry is read is not
+  // specified, so one or two corrections are allowed.
+  for (const Injection& f : seen_.inputs.injections) {
+    if (f.target != FaultTarget::kQueueEntry) continue;
+    int64_t read_end = kNever;
+    for (size_t k = 0; k < triggers.size(); k++)
+      if (triggers[k].decode == f.trigger && triggers[k].complete) read_end = triggers[k].trailer + 1;
+    const int index = f.bits >= 2 ? kCntBufDouble : kCntBufSingle;
+    model_.counter(index).add(f.crossing, read_end, read_end == kNever ? 0 : 1, 2);
   }
   for (const Injection& f : seen_.inputs.injections) {
     if (f.target != FaultTarget::kTableRow) continue;

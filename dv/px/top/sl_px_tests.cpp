@@ -15,6 +15,10 @@
 
 using namespace slpx;
 
+namespace slpx {
+const std::map<std::string, std::function<std::vector<Plan>(uint64_t)>>& protocol_tests();
+}
+
 namespace {
 
 // A START within 40 cycles of the reset release may go unseen, so the
@@ -951,6 +955,7 @@ std::vector<Plan> test_mem_error(uint64_t seed) {
   const int64_t b = go + 40;   // hit memory, single error in group 5
   const int64_t t = go + 60;   // table row of t, double error
   const int64_t d = go + 90;   // table row, single error
+  const int64_t f = go + 120;  // hit memory, three bits in group 2
   const int64_t go2 = plan.configure(go + 300, limited);
   const int64_t e = go2 + 20;  // SIZE_LIMIT 3 with a double error among the records read
   const int64_t flip = 7 + static_cast<int64_t>(seed % 20);
@@ -969,12 +974,19 @@ std::vector<Plan> test_mem_error(uint64_t seed) {
     }
     if (x == t || x == d) put(4, 2);
     if (x == t + 1) put(3, 1);
+    if (x == f) {
+      put(0, 2);
+      put(2, 1);
+      put(6, 2);
+    }
   };
   plan.faults.push_back({FaultTarget::kHitMemory, 1, -1, a, a + 4, {3, static_cast<int>(flip)}});
   plan.faults.push_back({FaultTarget::kHitMemory, 5, -1, b, b + 4, {static_cast<int>(flip)}});
   plan.faults.push_back({FaultTarget::kTableRow, 0, t, t + c.drain + 1, t + c.drain + 2, {2, static_cast<int>(40 + flip)}});
   plan.faults.push_back({FaultTarget::kTableRow, 0, d, d + c.drain + 1, d + c.drain + 2, {static_cast<int>(40 + flip)}});
   plan.faults.push_back({FaultTarget::kHitMemory, 1, -1, e, e + 4, {0, static_cast<int>(flip)}});
+  const int triple = static_cast<int>(seed % 7);
+  plan.faults.push_back({FaultTarget::kHitMemory, 2, -1, f, f + 4, {1 + triple, 12 + triple, 30 - triple}});
   plan.command(a + c.latency, kFcmdTrigger);
   plan.command(b + c.latency, kFcmdTrigger);
   plan.command(t - 2 + c.latency, kFcmdTrigger);  // rows t - 3 to t - 1: clean
@@ -982,9 +994,11 @@ std::vector<Plan> test_mem_error(uint64_t seed) {
   plan.command(t + 1 + c.latency, kFcmdTrigger);  // row t as row t - 1: no hits, its own BX
   plan.command(t + 3 + c.latency, kFcmdTrigger);  // rows t + 2 to t + 4: clean
   plan.command(d + c.latency, kFcmdTrigger);
+  plan.command(f + c.latency, kFcmdTrigger);
+  plan.command(f + 4 + c.latency, kFcmdTrigger);
   plan.command(e + c.latency, kFcmdTrigger);
   finish(plan, e + c.latency + 60);
-  expect(plan, [](const Outcome& out) { return out.seen->inputs.injections.size() == 5; }, "five faults placed");
+  expect(plan, [](const Outcome& out) { return out.seen->inputs.injections.size() == 6; }, "six faults placed");
   auto flags_at = [](const Outcome& out, int64_t decode) {
     for (const SeenEvent& ev : out.events)
       if (ev.trigger >= 0 && out.model->triggers()[ev.trigger].decode == decode) return flags_of(ev);
@@ -1000,10 +1014,197 @@ std::vector<Plan> test_mem_error(uint64_t seed) {
   }, "table double error: MEM_ERROR on the events that read the row");
   expect(plan, [=](const Outcome& out) { return flags_at(out, e + c.latency) == (kFlagMemError | kFlagTruncated); },
          "SIZE_LIMIT counts the dropped record");
-  expect_counter(plan, kCntMemDouble, 2, "two records read with a double error");
-  expect_counter(plan, kCntMemSingle, 1, "one record corrected");
+  // Three bits: the event and the one after it must still be framed
+  expect(plan, [=](const Outcome& out) {
+    return (flags_at(out, f + c.latency) & ~kFlagMemError) == 0 && flags_at(out, f + 4 + c.latency) == 0;
+  }, "hit-memory three-bit error: event framed, the next one intact");
+  expect_counter_min(plan, kCntMemDouble, 2, "two records read with a double error");
+  expect_counter_min(plan, kCntMemSingle, 1, "one record corrected");
   expect_counter_min(plan, kCntBufDouble, 2, "the table row read by two captures");
   expect_counter_min(plan, kCntBufSingle, 1, "the table row corrected");
+  return {plan};
+}
+
+// QUEUE ENTRY ERRORS
+// Three events of 128 hits hold the head of the queue while two small
+// entries wait behind them, each with one bit flipped in the queue macro.
+std::vector<Plan> test_queue_error(uint64_t seed) {
+  Plan plan;
+  std::mt19937_64 rng(seed);
+  RunConfig c = config(40, 4, 6);
+  c.busy_level = 32;
+  int64_t go = plan.configure(kFirstAccess, c);
+  const int64_t burst = go + 200;
+  const int64_t dense_from = burst - c.latency;
+  const int64_t dense_to = dense_from + 2 + c.window;
+  const int64_t stop = burst + 900;
+  plan.traffic = [=](Matrix& m, int64_t x, int ts) {
+    if (x < go || x >= stop) return;
+    for (int g = 0; g < kGroups; g++) {
+      if (x >= dense_from && x < dense_to) m.cluster(g, ts, 4, 7);
+      else if (m.chance(0.15)) m.cluster(g, ts, m.uniform(1, 3), 7);
+    }
+  };
+  for (int64_t x = burst; x < burst + 3; x++) plan.command(x, kFcmdTrigger);
+  // The captures write the queue in the crossing after the decode. No other
+  // trigger lies within 4 crossings, so the write is the only change.
+  const std::vector<int64_t> flipped = {burst + 8, burst + 16};
+  for (size_t i = 0; i < flipped.size(); i++) {
+    const int64_t k = flipped[i];
+    plan.command(k, kFcmdTrigger);
+    plan.faults.push_back({FaultTarget::kQueueEntry, 0, k, k, k + 3, {static_cast<int>(seed * 5 + 7 * i)}});
+  }
+  random_triggers(plan, rng, burst + 200, stop, 25);
+  finish(plan, stop + 60);
+  expect(plan, [](const Outcome& out) { return out.seen->inputs.injections.size() == 2; }, "two faults placed");
+  expect(plan, [=](const Outcome& out) {
+    // Both entries still waited behind two events when the bit was flipped
+    int intact = 0;
+    for (const SeenEvent& ev : out.events) {
+      if (ev.trigger < 0) continue;
+      const Trigger& t = out.model->triggers()[ev.trigger];
+      if (std::find(flipped.begin(), flipped.end(), t.decode) == flipped.end()) continue;
+      int ahead = 0;
+      for (const SeenEvent& other : out.events)
+        if (other.header_crossing < ev.header_crossing && other.complete && other.trailer_crossing > t.decode + 3)
+          ahead++;
+      intact += (ev.complete && flags_of(ev) == 0 && ahead >= 2) ? 1 : 0;
+    }
+    return intact == 2;
+  }, "both flipped entries wait behind two events and give intact events");
+  expect_counter_min(plan, kCntBufSingle, 2, "one correction per flipped entry");
+  expect_counter(plan, kCntBufDouble, 0, "single errors only");
+  return {plan};
+}
+
+// RESYNC WITH SKIP RUNS WAITING
+// 32 events of 128 hits fill the queue, the triggers behind them form two or
+// three runs split by COUNTER_RESET, and the RESYNC comes while the second
+// event is on the links, long before the first skipped event could leave.
+std::vector<Plan> test_resync_runs(uint64_t seed) {
+  Plan plan;
+  std::mt19937_64 rng(seed);
+  plan.strap = static_cast<uint8_t>(seed % 8);
+  RunConfig c = config(40, 4, 6);
+  c.busy_level = 32;
+  int64_t go = plan.configure(kFirstAccess, c);
+  const int64_t burst = go + 200;
+  const int64_t dense_from = burst - c.latency;
+  const int64_t dense_to = burst + 32 - c.latency + c.window;
+  auto resync = std::make_shared<int64_t>(-1);
+  plan.traffic = [=](Matrix& m, int64_t x, int ts) {
+    if (x < go) return;
+    const bool after = *resync >= 0 && x > *resync;
+    for (int g = 0; g < kGroups; g++) {
+      if (x >= dense_from && x < dense_to) m.cluster(g, ts, 4, 7);
+      else if ((x < burst || after) && m.chance(0.1)) m.cluster(g, ts, m.uniform(1, 3), 7);
+    }
+  };
+  for (int64_t x = burst; x < burst + 32; x++) plan.command(x, kFcmdTrigger);
+  // The first trailer leaves about 35 crossings after the burst began, so
+  // the first group of triggers spans it and a run waits either way
+  const int runs = 2 + static_cast<int>(seed % 2);
+  int64_t x = burst + 32;
+  for (int i = 0; i < 6; i++) plan.command(x++, kFcmdTrigger);
+  for (int run = 1; run < runs; run++) {
+    plan.command(x++, kFcmdCounterReset);
+    plan.command(x++, kFcmdTrigger);
+    plan.command(x++, kFcmdTrigger);
+  }
+  const int64_t last_trigger = x - 1;
+  const int64_t delay = 10 + static_cast<int64_t>(seed % 3);
+  plan.on_strobe = [=](Plan& p, int64_t now, const std::array<uint32_t, kLinks>& words) {
+    if (*resync >= 0 || now < burst) return;
+    for (uint32_t w : words) {
+      if (w == kIdleWord || word_kind(w) != kWordHeader || ((w >> 12) & 0xFFFF) != 1) continue;
+      *resync = std::max(now + delay, last_trigger + 4);
+      p.command(*resync, kFcmdResync);
+      for (int i = 3; i < 60; i += 6) p.command(*resync + i, kFcmdTrigger);
+      for (int64_t k = *resync + 70; k < *resync + 700; k += 11 + static_cast<int64_t>(now % 7)) p.command(k, kFcmdTrigger);
+      return;
+    }
+  };
+  finish(plan, burst + 900);
+  expect(plan, [resync](const Outcome&) { return *resync >= 0; }, "event 1 of the burst seen on the links");
+  expect(plan, [](const Outcome& out) { return out.cut == 1; }, "one event cut by the RESYNC");
+  plan.checks.push_back([resync, runs](const Outcome& out, std::vector<std::string>& failures) {
+    const QueueResult& q = *out.queue;
+    const int64_t r = *resync;
+    auto waiting = q.runs_dropped.find(r);
+    auto discarded = q.discarded.find(r);
+    if (waiting == q.runs_dropped.end() || discarded == q.discarded.end()) {
+      failures.push_back("no queue state at the RESYNC");
+      return;
+    }
+    if (waiting->second != runs)
+      failures.push_back(std::to_string(waiting->second) + " skip runs waiting at the RESYNC, expected " +
+                         std::to_string(runs));
+    if (q.count[r] != std::make_pair(kQueueDepth, kQueueDepth))
+      failures.push_back("queue count " + std::to_string(q.count[r].second) + " at the RESYNC, expected a full queue");
+    // A full queue less the entry being sent, and every waiting run
+    const int64_t expected = kQueueDepth - 1 + runs;
+    if (discarded->second.first != expected || discarded->second.second != expected)
+      failures.push_back("model drops " + std::to_string(discarded->second.first) + " to " +
+                         std::to_string(discarded->second.second) + " entries, expected " + std::to_string(expected));
+    int64_t total = 0;
+    for (const auto& [crossing, range] : q.discarded) total += range.first;
+    int64_t got = counter_read(out, kCntDiscardedEntries);
+    if (got != total || total != expected)
+      failures.push_back("COUNTER[44] read " + std::to_string(got) + ", expected " + std::to_string(expected));
+    for (const SeenEvent& ev : out.events)
+      if (ev.trigger >= 0 && out.model->triggers()[ev.trigger].epoch == 1 && (flags_of(ev) & kFlagSkipped))
+        failures.push_back("skipped event " + std::to_string(number_of(ev)) + " sent before the RESYNC");
+  });
+  expect_counter(plan, kCntResync, 2, "the configuring RESYNC and the one with runs waiting");
+  return {plan};
+}
+
+// SATURATED COUNTER
+// Group 0 offers a record from the future in every cycle, so counter 0
+// counts every cycle and saturates after 8,192 crossings. It is read there
+// and again after more late records, then cleared and counted up again.
+constexpr int64_t kLateCrossings = 12000;
+constexpr int64_t kRecountCrossings = 100;
+
+std::vector<Plan> test_saturate(uint64_t seed) {
+  Plan plan;
+  std::mt19937_64 rng(seed);
+  RunConfig c = config(40, 2, 6);
+  int64_t go = plan.configure(kFirstAccess, c);
+  const int64_t late_to = go + kLateCrossings;
+
+  // A read's low byte is fetched about 1,800 crossings after its START
+  plan.read(go + 8300, kRegCounter, 2);
+  plan.read(plan.last_done(), kRegCounter, 2);
+  plan.write(late_to + 20, kRegControl, {kControlClearCounters});
+  plan.read(plan.last_done(), kRegCounter, 2);
+  const int64_t recount = plan.last_done() + 20;
+  plan.read(recount + kRecountCrossings + 20, kRegCounter, 2);
+
+  Load load;
+  load.from = go;
+  load.groups = 0xFE;
+  plan.traffic = [=](Matrix& m, int64_t x, int ts) {
+    background(m, x, ts, load);
+    if ((x >= go && x < late_to) || (x >= recount && x < recount + kRecountCrossings))
+      for (int i = 0; i < kSlotCycles; i++) m.push(0, m.random_record((ts + 100 + m.uniform(0, 300)) % 512), i);
+  };
+  random_triggers(plan, rng, go + c.latency + 2, recount + 1000, 40);
+  finish(plan, recount + 1100);
+  plan.checks.push_back([](const Outcome& out, std::vector<std::string>& failures) {
+    std::map<int, int> value;
+    for (const ReadByte& r : out.seen->reads)
+      if (r.addr == kRegCounter || r.addr == kRegCounter + 1) value[r.op] |= r.value << (8 * (r.addr - kRegCounter));
+    const std::vector<int> expected = {0xFFFF, 0xFFFF, 0, 8 * static_cast<int>(kRecountCrossings)};
+    std::vector<int> got;
+    for (auto [op, v] : value) got.push_back(v);
+    for (size_t i = 0; i < expected.size(); i++)
+      if (i >= got.size() || got[i] != expected[i])
+        failures.push_back("read " + std::to_string(i) + " of COUNTER[0]: " +
+                           (i < got.size() ? std::to_string(got[i]) : std::string("missing")) + ", expected " +
+                           std::to_string(expected[i]));
+  });
+  for (int g = 1; g < kGroups; g++) expect_counter(plan, kCntLate + g, 0, "only group 0 sends late records");
   return {plan};
 }
 
@@ -1027,7 +1228,8 @@ const std::map<std::string, TestFn>& tests() {
       {"orbit", test_orbit},         {"fcmd", test_fcmd},           {"size_limit", test_size_limit},
       {"reset", test_reset},         {"registers", test_registers}, {"scoreboard", test_scoreboard},
       {"skip_resync", test_skip_resync}, {"orbit_resync", test_orbit_resync}, {"busy", test_busy},
-      {"quiet", test_quiet},         {"mem_error", test_mem_error},
+      {"quiet", test_quiet},         {"mem_error", test_mem_error}, {"queue_error", test_queue_error},
+      {"resync_runs", test_resync_runs}, {"saturate", test_saturate},
   };
   return table;
 }
@@ -1051,10 +1253,12 @@ int main(int argc, char** argv) {
   if (name == "list") {
     printf("model_self\n");
     for (const auto& test : tests()) printf("%s\n", test.first.c_str());
+    for (const auto& test : protocol_tests()) printf("%s\n", test.first.c_str());
     return 0;
   }
-  auto it = tests().find(name);
-  if (it == tests().end()) {
+  const auto& table = tests().count(name) ? tests() : protocol_tests();
+  auto it = table.find(name);
+  if (it == table.end()) {
     printf("unknown test %s\nFAIL %s\n", name.c_str(), name.c_str());
     return 2;
   }
