@@ -305,7 +305,9 @@ the window gives an event without hits, with ``MEM_ERROR`` set and, if the
 row of ``t`` is among them, BX label 4,095.
 
 The rule ``L >= D + W + 3`` guarantees that every crossing of the window
-has been closed when the event is captured.
+has been closed when the event is captured. At ``L = D + W + 3``, a record
+of crossing ``t + W - 1`` accepted in cycle 7 of crossing ``t + W - 1 + D``
+is in the event of ``t``.
 
 Queue, skipped triggers and busy
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
