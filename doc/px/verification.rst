@@ -708,8 +708,7 @@ Every excluded line is listed with its reason in
   ``sl_secded_dec``, which run only at elaboration,
 - three case defaults that cannot be reached, in the received-byte case of
   ``sl_i2c_target`` and in the shadow write case and ``config_byte`` of
-  ``sl_px_regfile``, which are only entered for the ten offsets they name,
-- the function ``maj3`` of ``sl_px_trigger``, which is never called.
+  ``sl_px_regfile``, which are only entered for the ten offsets they name.
 
 Verilator counts lines of procedural code only, so continuous assignments
 are measured through the branches of their conditional operators, and
@@ -787,3 +786,236 @@ Coverage holes
   three-bit fault of that kind in ``mem_error`` would reach it.
 - No top-level test drives a counter to 0xFFFF. A drain offering a late
   record in every cycle for 8,192 crossings would.
+
+Formal proofs
+-------------
+
+``make px-formal`` runs seven SymbiYosys proofs on single units and then
+simulates their harnesses, so that every proved property also runs as a
+concurrent assertion in Verilator. Each proof is its own target
+(``px-formal-<name>``), and sby fails the target on a counterexample, an
+undecided induction or a time-out. The harnesses (``dv/px/formal``) drive a
+unit with free inputs held to the interface rules. The three copies of every
+triplicated register get the same inputs and reset, so the scripts merge
+them and the model stays exact. Upsets are left to the fault-injection
+campaign.
+
+Each property is written twice in its harness, as an immediate assertion
+for SymbiYosys under ``FORMAL`` and as a concurrent assertion for Verilator
+otherwise. The k-induction proofs carry helper invariants, which hold in
+every reachable state and are proved with the rest.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Unit and size
+     - Engine
+     - Result
+   * - ``lane-pointers``
+     - ``sl_px_hit_lane``, full size
+     - ``smtbmc yices``
+     - proved (k-induction)
+   * - ``lane-record``
+     - ``sl_px_hit_lane``, full size
+     - ``smtbmc boolector``
+     - proved (k-induction)
+   * - ``lane-data``
+     - ``sl_px_hit_lane``, records with two free bits
+     - ``abc bmc3``
+     - no failure in 40 cycles
+   * - ``queue``
+     - ``sl_px_trig_queue``, 4 entries of 10 bits
+     - ``abc pdr``
+     - proved
+   * - ``trigger-count``
+     - ``sl_px_trigger``, 32 entries, queue memory cut
+     - ``smtbmc yices``
+     - proved (k-induction)
+   * - ``trigger-free``
+     - ``sl_px_trigger``, 2 entries, queue memory and stage decoders cut
+     - ``abc bmc3``
+     - no failure in 40 cycles
+   * - ``strobe``
+     - ``sl_px_timing`` and ``sl_px_readout``, full size
+     - ``abc pdr``
+     - proved
+
+Drain lane
+~~~~~~~~~~
+
+The lane harness builds the timebase as the timing unit drives it. The slot
+runs from cycle 1 of the first slot, a RESYNC pulses in cycle 0 of the next
+crossing and restarts ``since(c)``, and the configuration changes only
+then. The proofs give the lane free crossing numbers and ``since(c)``, so
+every acceptance verdict is possible in every cycle. The free pointer
+restarts with the lanes at a RESYNC and otherwise moves forward, never past
+the write pointer. The rule ``L >= D + W + 3`` guarantees this, because the
+row that gives the free pointer has been closed for more than two
+crossings, and the lane FIFO drains in two.
+
+- ``lane-pointers``: reservation minus free is at most 512, reservation
+  minus write is at most 8, both pointers move by 0 or 1 in a cycle, and
+  both restart at zero after a RESYNC.
+- ``lane-record``: a record picked at its acceptance, with reserved address
+  ``A``, stays between the write and reservation pointers until it is
+  written. It is written once, with the write pointer at ``A`` and memory
+  address ``A mod 512``, at most 17 cycles after its acceptance (a FIFO of 8
+  records and one write slot in two cycles). A record taken by a RESYNC
+  leaves the check.
+- ``lane-data``: the memory word of that write decodes without error to the
+  record taken at the port two cycles before the acceptance. No field of a
+  record steers the lane when the crossing numbers are free, so two free
+  bits tell the tracked record from the others, and the rest are held at
+  zero. This is bounded. Induction with invariants on the FIFO slot and the
+  stage register had not finished after 10 minutes (yices) and 5 minutes
+  (boolector), nor ``abc pdr`` after 15. The 40 cycles cover the first slot (from cycle 2), a FIFO filled to 8 records,
+  the write of its last record 16 cycles later, and FIFO slots used a second
+  time.
+
+The closing pointer is not proved at the unit level. It passes the
+reservation only if the count array counts a record twice, and that needs
+the sum over 32 count entries as an invariant.
+
+Trigger queue
+~~~~~~~~~~~~~
+
+The queue proof runs ``sl_px_trig_queue`` at a depth of 4 with the
+simulation model of its macro. Entries hold the fields the queue reads
+(skip, ``mem_error``, start and stop) and a tag, 10 bits in all, and their
+values are free. The harness writes only below the depth, never in two
+cycles running (the trigger unit writes in cycles 3 and 7) and never with a
+RESYNC. It pops only a valid head, and within 8 cycles of its arrival.
+
+- The queue holds at most 4 entries, and the three copies of ``head_valid``
+  agree.
+- An entry picked at its write with ``n`` entries ahead of it is the head,
+  intact, once ``n`` pops have passed, and it is still stored until then.
+  Any entry may be picked, so no entry is lost, duplicated or reordered.
+- While the queue holds an entry, the head is missing for at most 3 cycles
+  in a row.
+- The picked entry reaches the head within 39 cycles of its write, which is
+  3 entries ahead of it, each held for at most 9 cycles, with 3 cycles
+  between heads, and 3 more for the first fetch.
+
+Trigger unit
+~~~~~~~~~~~~
+
+The trigger harness answers every table read two cycles later with any row.
+It sends at most one fast command per crossing, and its readout retires at
+most two entries per strobe, only among those popped and not yet sent. The
+queue memory is cut, so every read returns any word.
+
+- ``trigger-count`` proves at the full 32 entries that the count is at most
+  32, that count plus entries entered in the crossing is at most 32, that
+  this sum equals the stored entries plus the popped entries not yet sent
+  plus the entered entries not yet written, that the queue memory never
+  holds more than the count, and that at most four skip runs wait.
+- ``trigger-free`` checks the free pointer of group 0. The row read for an
+  empty queue only moves forward, never ends more than 512 records past the
+  free pointer, and stays written once written. The queue proof shows that
+  the head is the oldest entry written, so here the stage decoders are cut
+  and the head and next entries are held to the harness record of the
+  entries written. The free pointer moves forward (or restarts at a
+  RESYNC), stays behind the empty-queue value, and never passes the start
+  of an event at the head, nor the start of the entry behind a skip entry
+  at the head. The entries lie in order between the free pointer and the
+  empty-queue value. This is bounded, because induction with those
+  invariants had not finished after 10 minutes (yices), nor ``abc pdr``
+  after 4. The 40 cycles
+  cover the first slot, two captures that fill the queue, a skipped
+  trigger, the loads and pops of heads, and pointers wrapping, since a row
+  may end up to 512 records further on in each crossing. A skip entry at
+  the head with an entry behind it was not reached within 44 cycles in a
+  cover run, so only simulation checks that case.
+
+Output strobe
+~~~~~~~~~~~~~
+
+The strobe harness runs the real timing unit and readout with every input
+free. ``out_strobe`` is high only in cycle 0 of a running slot, first 7
+cycles after the slot starts (cycle 0 of crossing 1), and then exactly
+every 8 cycles.
+
+Simulation of the harnesses
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``px-formal-sim`` builds ``tb_sl_px_formal``, which drives all four
+harnesses with random stimulus that keeps to their assumptions, with the
+concurrent assertions of the harnesses and of the RTL switched on. The lane
+harness counts crossings as the timing unit does and stalls its free pointer
+in spells of 5,000 cycles, so that the memory fills. The trigger harness
+keeps the pointers of all eight groups, at a depth of 32. The run is 4
+episodes of 200,000 cycles, each from reset, and it fails if a harness sees
+no traffic.
+
+Planted faults
+~~~~~~~~~~~~~~
+
+``make px-formal-faults`` plants each fault of ``dv/px/formal/faults.tsv``
+in its own copy of the RTL and runs the proof there. A k-induction proof
+runs as a bounded check of 48 cycles from reset, so that a fault counts as
+caught only with a counterexample. Each of the seven faults was caught:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Planted fault
+     - Failed property
+   * - ``lane-pointers``
+     - the writer advances in every write slot, staged or not
+     - the write pointer behind the reservation
+   * - ``lane-record``
+     - no record staged in cycle 3
+     - write within 17 cycles
+   * - ``lane-data``
+     - a record goes into the FIFO slot after its own
+     - the written record
+   * - ``queue``
+     - the queue fetches the entry after the one due
+     - the picked entry at the head
+   * - ``trigger-count``
+     - the count ignores the entries retired at the strobe
+     - the count equals the entries held
+   * - ``trigger-free``
+     - the free pointer follows the empty-queue value under an event
+     - the entries in order behind the free pointer
+   * - ``strobe``
+     - the strobe register loads one cycle early
+     - strobe in cycle 0
+
+Dropping an entry fetched while the next stage moves to the head was tried
+first for the queue, and the proof held. The queue fetches that entry again,
+because the read address follows the stages that are loaded.
+
+Results
+~~~~~~~
+
+Measured with ``make -j2 px-formal`` on an 8-core machine shared with other
+jobs, against the RTL as it stood when this note was written:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Time
+   * - ``lane-pointers``, ``lane-record``, ``trigger-count``
+     - 1 to 2 s each
+   * - ``lane-data``
+     - 14 s
+   * - ``queue``
+     - 77 s
+   * - ``trigger-free``
+     - 71 s
+   * - ``strobe``
+     - 5 s
+   * - ``px-formal-sim``
+     - about 80 s, most of it the Verilator build
+   * - ``px-formal``, two jobs at a time
+     - 1 min 52 s
+
+Every proof passed, and no property fails on the RTL. In the simulation
+(seed 7) the lane wrote 8,753 tracked records and dropped 208 records for a
+full memory, the queue harness handed out 24,941 picked entries and the
+trigger unit popped 48,963 entries, with no assertion failing.

@@ -33,7 +33,19 @@ include dv/px/top/top.mk
 -include dv/px/fi/fi.mk
 include dv/px/cov/cov.mk
 -include dv/px/mutants/mutants.mk
+include dv/px/formal/formal.mk
 
 .PHONY: px-regs-check
 px-regs-check:
 	python3 dv/px/sw/check_regs.py
+
+# SYNTHESIS AND SLOW-CORNER TIMING (outside CI)
+PX_SYN_DIR := $(BUILD)/px/syn
+.PHONY: px-synth
+px-synth:
+	mkdir -p $(PX_SYN_DIR)
+	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/px/config.mk \
+		SL_ROOT=$(CURDIR) WORK_HOME=$(CURDIR)/$(PX_SYN_DIR) NUM_CORES=$(JOBS) synth
+	NETLIST=$$(ls $(PX_SYN_DIR)/results/asap7/shoreline_px/base/1_2_yosys.v) SL_ROOT=$(CURDIR) \
+		sta -no_init -exit syn/px/sta.tcl | tee $(PX_SYN_DIR)/timing.rpt
+	@grep -q "slack" $(PX_SYN_DIR)/timing.rpt

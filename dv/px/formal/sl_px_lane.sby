@@ -1,0 +1,44 @@
+[tasks]
+pointers
+record
+data
+
+[options]
+timeout 300
+pointers: mode prove
+pointers: depth 4
+record: mode prove
+record: depth 4
+data: mode bmc
+data: depth 40
+
+[engines]
+pointers: smtbmc yices
+record: smtbmc boolector
+data: abc bmc3
+
+[script]
+# Free crossing values let the acceptance rules give any verdict.
+pointers: read_slang -D FORMAL -D LANE_POINTERS -G EXACT_TIME=0 sl_prim_pkg.sv sl_px_pkg.sv sl_voter.sv sl_tmr_reg.sv sl_secded_enc.sv sl_secded_dec.sv sl_px_flop_array.sv sl_px_hit_count.sv sl_px_hit_lane.sv sl_px_lane_fv.sv --top sl_px_lane_fv
+record: read_slang -D FORMAL -D LANE_RECORD -G EXACT_TIME=0 sl_prim_pkg.sv sl_px_pkg.sv sl_voter.sv sl_tmr_reg.sv sl_secded_enc.sv sl_secded_dec.sv sl_px_flop_array.sv sl_px_hit_count.sv sl_px_hit_lane.sv sl_px_lane_fv.sv --top sl_px_lane_fv
+data: read_slang -D FORMAL -D LANE_DATA -G EXACT_TIME=0 sl_prim_pkg.sv sl_px_pkg.sv sl_voter.sv sl_tmr_reg.sv sl_secded_enc.sv sl_secded_dec.sv sl_px_flop_array.sv sl_px_hit_count.sv sl_px_hit_lane.sv sl_px_lane_fv.sv --top sl_px_lane_fv
+prep -top sl_px_lane_fv
+async2sync
+# Every copy of a triplicated register has the same input and reset here,
+# so merging the copies keeps the model exact.
+flatten
+setattr -unset keep w:*
+opt_merge -share_all
+opt_clean
+
+[files]
+../../../rtl/prim/sl_prim_pkg.sv
+../../../rtl/px/sl_px_pkg.sv
+../../../rtl/prim/sl_voter.sv
+../../../rtl/prim/sl_tmr_reg.sv
+../../../rtl/prim/sl_secded_enc.sv
+../../../rtl/prim/sl_secded_dec.sv
+../../../rtl/px/hit/sl_px_flop_array.sv
+../../../rtl/px/hit/sl_px_hit_count.sv
+../../../rtl/px/hit/sl_px_hit_lane.sv
+sl_px_lane_fv.sv
