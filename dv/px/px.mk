@@ -29,7 +29,7 @@ $(addprefix px-unit-,$(PX_UNITS)): px-unit-%:
 	@grep -q "tb_sl_px_$*: PASS" $(BUILD)/px/unit/$*/run.log
 
 include dv/px/top/top.mk
--include dv/px/murphi/model.mk
+include dv/px/murphi/model.mk
 -include dv/px/fi/fi.mk
 include dv/px/cov/cov.mk
 -include dv/px/mutants/mutants.mk
