@@ -30,7 +30,7 @@ $(addprefix px-unit-,$(PX_UNITS)): px-unit-%:
 
 include dv/px/top/top.mk
 include dv/px/murphi/model.mk
--include dv/px/fi/fi.mk
+include dv/px/fi/fi.mk
 include dv/px/cov/cov.mk
 -include dv/px/mutants/mutants.mk
 include dv/px/formal/formal.mk

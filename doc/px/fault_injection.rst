@@ -1,0 +1,329 @@
+Shoreline-PX fault injection
+============================
+
+We flip single flops of ``sl_px_top`` in a Verilator model and compare the
+links, ``out_strobe``, ``ts`` and ``busy`` with an unflipped run of the same
+stimulus. The unflipped run is driven by the top-level harness and scored
+against the reference model, so the campaign judges the flipped block
+against a run that is itself checked. The target is the Upsets section of
+the interface specification: a single flip in triplicated or ECC-protected
+state loses, duplicates, reorders or corrupts no event or hit and moves
+none of ``out_strobe``, ``ts`` and ``busy``, and a flip in a datapath flop
+spoils at most one event.
+
+The method is the one of the autoencoder campaign (Fault injection):
+flops listed from Verilator's elaborated tree, an unflipped run with
+checkpoints, flipped replays from the checkpoint before the flip, and a
+rule per class of flop.
+
+How a flip is run
+-----------------
+
+The model is built in ``build/px-fi`` with ``--public-flat-rw``,
+``--savable`` and ``--no-assert`` and the prefix ``Vsl_px_dut``.
+``dv/px/fi/Vsl_px_top.h`` gives the top-level harness a ``Vsl_px_top``
+that records every eval before passing it on, so the harness, its plans and
+its scoreboard run unchanged. The plans are compiled into the campaign
+driver from the top-level test source.
+
+- During the unflipped run the recorder keeps the inputs of every eval, the
+  outputs at the start of every cycle, the words of every strobe, and
+  every access of the macros. A checkpoint (saved model and a copy of every
+  flop) is taken every 16 crossings around the regions where flips land.
+- A flip restores the checkpoint before its cycle and replays the recorded
+  inputs. The bit is inverted right after the edge that ends the previous
+  cycle, and one eval with unchanged inputs lets the logic behind it settle,
+  asynchronous resets included, before the outputs of the cycle are read.
+- Two inputs follow the flipped block rather than the recording. SDA is
+  the recorded controller level and the flipped ``sda_oe``. Each drain
+  offers its records in the recorded order, from the cycle the unflipped
+  run first offered them, and holds a record until the flipped
+  ``hit_ready`` takes it.
+- From the first checkpoint after the flip, every flop but the upset
+  counters is compared with the unflipped run. The replay ends once they
+  agree and every drain has handed over as many records, or after 1,100
+  crossings (``L = 500`` of the reference load and the 1,000-crossing queue
+  backlog of the bursts). It also ends when the only difference left is in
+  macro words that the unflipped run neither reads nor writes before the
+  end of the watch.
+
+Each stimulus runs in its own process, which forks the workers after the
+unflipped run, and the workers share the checkpoints.
+
+Stimuli
+-------
+
+Both stimuli are plans of the top-level test, on seed ``PX_FI_SEED``
+(default 1).
+
+- ``reference`` is the reference load as it is: ``L = 500``, ``W = 4``,
+  0.4 hits per group and crossing and one trigger in 40 crossings for
+  100,000 crossings after the I2C set-up.
+- ``heavy`` is the ``bursts`` test (``L = 64``, 36 triggers in a row behind
+  events of 128 hits, skip runs split by COUNTER_RESET, a fifth run lost)
+  with a RESYNC 40 crossings after the last COUNTER_RESET, while the queue
+  is full and skip runs wait, and a second burst of 100 triggers 100
+  crossings later, which outruns the links so that skip runs form again
+  and are sent. The RESYNC changes what the bursts test checks of its full
+  queue, so its own checks are dropped and the scoreboard alone judges the
+  unflipped run. It sends 31 skipped events and cuts one event at the
+  RESYNC.
+
+A flip lands in one of these regions, chosen with the weights given, at a
+cycle drawn uniformly in the region.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Region
+     - Crossings
+     - Weight
+   * - First slot
+     - 3 before the first slot to 4 after it, which covers the end of the
+       reset and the release
+     - 15
+   * - Around each RESYNC
+     - 4 before the decode to 12 after it (one in ``reference``, two in
+       ``heavy``)
+     - 25, shared
+   * - Traffic
+     - 1,024 from 64 before the first trigger
+     - 60
+
+Flop classes
+------------
+
+The flop list is made by ``dv/fi/flops.py`` from the elaborated tree of
+``sl_px_top``. A second elaboration with ``SYNTHESIS`` defined marks the
+197 variables that exist only for assertions (``$past`` history, sequence
+states and reference registers such as the lanes' ``closing_q``), which
+are left out. Every other flop must be public in the model, or the
+campaign stops. Flips are drawn per pool with the weights below and then
+uniformly over the bits of the pool, because a uniform draw over all bits
+would put nine flips in ten into the macros.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Class
+     - Pool
+     - Flops
+     - Bits
+     - Weight
+   * - Triplicated
+     - Triplicated registers
+     - ``g_copy[k].copy_q`` of every ``sl_tmr_reg`` (34 registers)
+     - 6,954
+     - 24
+   * -
+     - Reset synchronizers
+     - ``u_rst_gen.g_sync[k].u_sync.sync_q``
+     - 6
+     - 8
+   * - ECC
+     - Hit memory
+     - ``mem`` of the 16 ``fakeram7_256x32`` macros
+     - 131,072
+     - 8
+   * -
+     - BX table
+     - ``mem`` of the two ``fakeram_256x128`` macros
+     - 65,536
+     - 8
+   * -
+     - Trigger queue
+     - ``mem`` of the ``fakeram7_64x256`` macro
+     - 16,384
+     - 4
+   * -
+     - Flop arrays
+     - ``mem_q`` of the lane FIFOs and count arrays, the label history and
+       the output FIFO
+     - 7,296
+     - 6
+   * -
+     - Code registers
+     - Registers that hold a codeword decoded where it is used: the lanes'
+       ``port_code_q``, ``check_code_q``, ``stage_code_q`` and count
+       ``hold_q``, ``rsp_code_q`` of the hit memory and the table,
+       ``head_code`` and ``next_code`` of the queue, the label history's
+       read register and the macros' ``rd_out``
+     - 2,549
+     - 6
+   * - Datapath
+     - Datapath
+     - Everything else: counter event registers, the output register
+       ``out_data_o``, the readout and capture load registers, the hit
+       memory read control, ``hit_ready``, the RESYNC discard sums, the
+       I2C synchronizers and filter skew, the fast-command samples
+     - 696
+     - 32
+
+In a macro pool, half of the flips go to a word that the unflipped run
+reads in the region, at a cycle between its last write and the read. The
+other half fall uniformly, and these seldom meet a word that an event reads
+before it is written again.
+
+Acceptance
+----------
+
+The link words of both runs are split into events from the event open at
+the start of the replay. IDLE words are skipped wherever they are, and
+words outside an event form an event without a header. After a replay
+that recovered, the words are the unflipped ones, so both runs are split
+on until both stand between events. The two lists are aligned by content
+(longest common subsequence), which gives:
+
+- lost events, sent by the unflipped run and not seen whole;
+- extra events, seen and not sent by the unflipped run;
+- moved events, sent whole and in order, but with their first or last word
+  in another crossing.
+
+A word that turns into a trailer splits its event in two, and the second
+part has no header. Such a part is counted with the event it came from.
+The number of changed events is the larger of the lost events and the
+extra events with a header, or one if only headerless parts were added.
+
+A flip is a miss when:
+
+- a triplicated or ECC flop changed or moved any event, or changed
+  ``out_strobe``, ``busy`` or ``ts`` in any cycle of the replay;
+- a datapath flop changed more than one event.
+
+The summary also reports, without judging them, flips that changed
+``hit_ready`` or ``sda_oe``, datapath flips that moved events,
+``out_strobe``, ``busy`` or ``ts``, flips whose state still differed at the end of the watch, and
+flips counted by counters 28 to 37. The summary fails when the harness
+did not pass the unflipped run, when a self-test failed, when a worker
+is missing or a flip did not run, and on a flip line it cannot parse. A miss
+listed in ``dv/px/known_failures.tsv`` as ``px-fi-ci:<stimulus>:<flop>``
+or ``px-fi-full:<stimulus>:<flop>`` is printed and does not fail its
+target.
+
+Checks of the campaign
+----------------------
+
+Before the flips, each stimulus process checks its own machinery, and a
+failure stops the campaign.
+
+- A replay without a flip in every region must give back the unflipped
+  run, outputs, state and counters.
+- Bit 0 flipped in all three ``ts`` copies must move ``ts``.
+- Two bits flipped in a hit-memory word before it is read must change an
+  event (a double error).
+- Link words changed by hand must be counted as the rules say: an event
+  number changed is one changed event, a hit word turned into a trailer is
+  one changed event, an event replaced by IDLE words is one lost event,
+  and an event sent one crossing late is one moved event.
+
+Results
+-------
+
+``make px-fi-full BUILD=build/px-fi`` ran 10,000 flips of each stimulus,
+seed 1, four workers, on the RTL with every unit listed in
+``rtl/px/sl_px.f``. Both unflipped runs passed the harness and every
+self-test passed. The flips took 127 s (reference) and 99 s (heavy) after
+unflipped runs of 30 s and 15 s, and the target took 6 min 41 s with the
+model rebuilt. In the table, state left behind counts the flips whose state
+still differed from the unflipped run at the end of the watch, and counted
+the flips that raised one of counters 28 to 37. The numbers in parentheses
+are the flips aimed at words read later.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Class and pool
+     - Flips
+     - Misses
+     - Changed an event
+     - State left behind
+     - Counted
+   * - Triplicated registers
+     - 5,003
+     - 0
+     - 0
+     - 0
+     - 4,809
+   * - Reset synchronizers
+     - 1,701
+     - 0
+     - 0
+     - 0
+     - 1,636
+   * - Hit memory (words read later)
+     - 1,172 (572)
+     - 0
+     - 0
+     - 588 (366)
+     - 8 (545)
+   * - BX table (words read later)
+     - 808 (780)
+     - 0
+     - 0
+     - 0 (0)
+     - 210 (432)
+   * - Trigger queue (words read later)
+     - 570 (240)
+     - 0
+     - 0
+     - 419 (158)
+     - 7 (228)
+   * - Flop arrays
+     - 1,225
+     - 0
+     - 0
+     - 83
+     - 251
+   * - Code registers
+     - 1,186
+     - 0
+     - 0
+     - 116
+     - 59
+   * - Datapath
+     - 6,743
+     - 0
+     - 156
+     - 990
+     - 610
+
+No triplicated or ECC flip changed, moved or cut an event, and none moved
+``out_strobe``, ``busy`` or ``ts``. The regions were reached as drawn:
+3,013 flips in the first slot, 5,003 around a RESYNC and 11,984 in the
+traffic. Of the 2,720 flips whose state still differed at the end of the
+watch, 1,531 were only in macro words that were not read again. Of the others,
+702 are in ``held_q`` of the hit input, which is loaded at a RESYNC and
+read only in the cycle after it. Most of the rest are load registers of the
+capture and the readout, codeword stages and FIFO entries that are not
+used again within the watch, and 38 are the sticky ``ERROR`` bits (see
+below).
+
+Datapath flips changed at most one event each. These are worth knowing:
+
+- A flip in the capture's ``load_q`` can make one event read far more
+  records than its window holds. The following events are sent whole but
+  late, up to 53 of them in the heavy stimulus, and two such flips also
+  moved ``out_strobe``, ``busy`` or ``ts``, which the rule allows for a
+  datapath flop.
+- A flip in a unit's ``evt_q`` adds a count, and the bit of the lost
+  trigger sets ``ERROR.SKIP_OVERFLOW``, which stays set until it is
+  cleared.
+- 88 flips in the hit input changed ``hit_ready``, and so the cycle in
+  which a record was taken, and changed no event. Eight flips changed ``sda_oe``, seven of them in
+  slow control.
+
+``make px-fi-ci BUILD=build/px-fi PX_FI_JOBS=2`` runs 1,000 flips of each
+stimulus. It took 5 min 10 s with a full rebuild of the model at
+``PX_FI_BUILD_JOBS=2`` (about 3 min 20 s) and passed with no miss.
+
+Running
+-------
+
+``make px-fi-build`` writes the file list, the flop list and the model.
+``px-fi-ci`` runs ``PX_FI_CI_FLIPS`` flips (1,000) and ``px-fi-full``
+``PX_FI_FULL_FLIPS`` flips (10,000) of each stimulus. ``PX_FI_SEED``,
+``PX_FI_JOBS`` and ``PX_FI_BUILD_JOBS`` can be set on the command line, and
+``PX_FI_ARGS`` passes ``--watch``, ``--span`` or ``--flops`` to the
+driver. The logs (one per stimulus, with a ``FLIP`` line for every flip)
+and the summary are in ``build/px-fi``, and the last line of the summary
+has the form ``px-fi-ci: N passed, K known failures, M failed``.
