@@ -387,7 +387,9 @@ and ``retire``.
 Row ``c - L - 2`` is both the free-pointer row of crossing ``c`` and row
 ``t - 1`` of the trigger captured in ``c``, so it is read once, in cycle 0.
 Rows ``t`` to ``t + W - 1`` follow in cycles 1 to ``W``, and the last row
-is back in cycle ``W + 2``. A row not written since the start gives the
+is back in cycle ``W + 2``. Each request is formed in its own cycle from
+the voted crossing and capture state, so no single flop can send a read to
+another row and move the free value. A row not written since the start gives the
 start value 0 and BX label 4,095, and its double-error flag is ignored
 because such a row may hold anything. A double error in a written row of
 the capture empties the event and sets ``MEM_ERROR``, and in the free row

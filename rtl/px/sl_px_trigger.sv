@@ -85,10 +85,6 @@ module sl_px_trigger
     logic write;  // an entry is stored in the queue
   } step_t;
 
-  function automatic logic maj3(input logic [2:0] copies);
-    return (copies[0] & copies[1]) | (copies[1] & copies[2]) | (copies[0] & copies[2]);
-  endfunction
-
   // CONTROL STEP
   // The count of a crossing is taken in cycle 0 after the strobe's retired
   // entries. Entries that enter count from the end of the crossing.
@@ -416,7 +412,7 @@ module sl_px_trigger
   a_trigger_in_cycle_0 :
   assert property (@(posedge clk_i) disable iff (rst_ni != 3'b111)
     cin.trig |-> cin.running && cin.cyc == '0 && !cin.resync);
-  a_pop_without_write :
+  a_no_write_at_resync :
   assert property (@(posedge clk_i) disable iff (rst_ni != 3'b111) !(voted.write && cin.resync));
 `endif
 

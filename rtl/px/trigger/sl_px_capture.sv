@@ -92,11 +92,8 @@ module sl_px_capture
   /* verilator lint_on UNUSEDSIGNAL */
   logic [2:0][$bits(cap_t)-1:0] cap_d;
   cap_t cap_q;
-  logic capture_now;
-  logic [TsW-1:0] capture_base;
   logic [CycleW-1:0] window_index;
   logic window_rsp;
-  row_req_t row_req_d;
   load_t load_q;
   load_t load_d;
 
@@ -135,28 +132,18 @@ module sl_px_capture
   );
 
   // TABLE REQUESTS
-  // Requests are registered, so each is computed a cycle ahead.
-  assign capture_now  = (cin.tick.cyc == '0) ? cin.take : cap_q.active;
-  assign capture_base = (cin.tick.cyc == '0) ? cin.trig.crossing : cap_q.base;
-
+  // Requests come straight from the voted crossing and capture state, so no
+  // single flop can send a read to another row and move the free value.
   always_comb begin
-    row_req_d = '0;
-    if (cin.tick.running && !cin.clear) begin
-      if (cin.tick.cyc == LastCyc) begin
-        row_req_d.valid = 1'b1;
-        row_req_d.row   = cin.tick.seq - TsW'(cin.rcfg.latency) - TsW'(1);
-      end else if (capture_now && cin.tick.cyc < CycleW'(cin.rcfg.window)) begin
-        row_req_d.valid = 1'b1;
-        row_req_d.row   = capture_base + TsW'(cin.tick.cyc);
+    row_req_o = '0;
+    if (cin.tick.running) begin
+      if (cin.tick.cyc == '0) begin
+        row_req_o.valid = 1'b1;
+        row_req_o.row   = cin.tick.seq - TsW'(cin.rcfg.latency) - TsW'(2);
+      end else if (cap_q.active && cin.tick.cyc <= CycleW'(cin.rcfg.window)) begin
+        row_req_o.valid = 1'b1;
+        row_req_o.row   = cap_q.base + TsW'(cin.tick.cyc - 1'b1);
       end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_vote_ni) begin
-    if (!rst_vote_ni) begin
-      row_req_o <= '0;
-    end else begin
-      row_req_o <= row_req_d;
     end
   end
 
@@ -220,6 +207,9 @@ module sl_px_capture
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  a_clear_in_cycle_0 :
+  assert property (@(posedge clk_i) disable iff (rst_ni != 3'b111)
+    cin.clear |-> cin.tick.running && cin.tick.cyc == '0);
   a_req_cycles :
   assert property (@(posedge clk_i) disable iff (rst_ni != 3'b111)
     row_req_o.valid |-> cin.tick.cyc <= CycleW'(WindowMax));

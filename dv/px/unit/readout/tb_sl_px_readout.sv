@@ -149,7 +149,6 @@ module tb_sl_px_readout;
   bit random_phase = 1'b0;
   bit make_entries = 1'b1;
   bit glitches = 1'b0;
-  bit glitch_seen = 1'b0;
 
   function automatic void error(input string msg);
     errors++;
@@ -240,21 +239,21 @@ module tb_sl_px_readout;
             x.good.push_back(1'b0);
           end else begin
             x.good.push_back(1'b1);
-            x.hits.push_back({2'b10, 3'(g), h.column, h.row, h.tot, 2'(h.ts - e.ev.crossing), 9'b0});
+            x.hits.push_back({2'b10, 3'(g), h.column, h.row, h.tot, 2'(h.ts - e.ev.crossing), 9'b0
+                             });
             crc = crc_word(crc, x.hits[$]);
           end
         end
         a = a + 1'b1;
       end
     end
-    x.trailer = make_trailer(x.hits.size(), {
-                             1'b0,
-                             total > requested,
-                             e.ev.hits_lost,
-                             e.ev.mem_error || any_bad,
-                             e.ev.no_data,
-                             1'b0
-                             }, crc);
+    x.trailer = make_trailer(
+        x.hits.size(),
+        {
+          1'b0, total > requested, e.ev.hits_lost, e.ev.mem_error || any_bad, e.ev.no_data, 1'b0
+        },
+        crc
+    );
     e.events.push_back(x);
   endfunction
 
@@ -285,7 +284,7 @@ module tb_sl_px_readout;
       next_number = next_number + e.ev.count;
       for (int g = 0; g < NumGroups; g++) begin
         e.ev.start[g] = wp[g];
-        e.ev.stop[g] = wp[g];
+        e.ev.stop[g]  = wp[g];
       end
     end else begin
       t = 9'($urandom);
@@ -302,8 +301,12 @@ module tb_sl_px_readout;
           n = 1 + rnd(big ? 60 : max_recs);
         end
         if (10'(wp[g] + 10'(n) - free_point(g)) > 10'd480) n = 0;
-        if (!e.ev.mem_error && rnd(100) < 15 && 10'(wp[g] - last_start[g]) < 10'd300 &&
-            (tq.size() == 0 || 10'(last_start[g] - free_point(g)) < 10'd512)) begin
+        if (!e.ev.mem_error && rnd(
+                100
+            ) < 15 && 10'(wp[g] - last_start[g]) < 10'd300 &&
+                (tq.size() == 0 || 10'(last_start[g] - free_point(
+                g
+            )) < 10'd512)) begin
           e.ev.start[g] = last_start[g];
         end else begin
           e.ev.start[g] = wp[g];
@@ -318,7 +321,7 @@ module tb_sl_px_readout;
           mem_bad[g][wp[g][8:0]] = rnd(1000) < p_bad;
           wp[g] = wp[g] + 1'b1;
         end
-        e.ev.stop[g] = e.ev.mem_error ? e.ev.start[g] : wp[g];
+        e.ev.stop[g]  = e.ev.mem_error ? e.ev.start[g] : wp[g];
         last_start[g] = e.ev.start[g];
       end
     end
@@ -347,8 +350,12 @@ module tb_sl_px_readout;
           allowance.delete(found);
           n_idle_allowed++;
         end else if (strict_idle) begin
-          error($sformatf("IDLE in crossing %0d before a word of entry %0d captured in %0d",
-                          idle_x[0].x, e.id, e.cap));
+          error($sformatf(
+                "IDLE in crossing %0d before a word of entry %0d captured in %0d",
+                idle_x[0].x,
+                e.id,
+                e.cap
+                ));
         end
       end
       void'(idle_x.pop_front());
@@ -376,10 +383,10 @@ module tb_sl_px_readout;
       end
     end
     mem_must = e.ev.mem_error || bad_before != 0;
-    mem_may = mem_must || bad_next != 0;
+    mem_may  = mem_must || bad_next != 0;
     check(w[31:30] == 2'b11 && w[14] && w[13:8] == '0, "RESYNC trailer format");
-    check(int'(w[29:20]) == nhits, $sformatf("RESYNC trailer hit count %0d, %0d sent",
-                                             w[29:20], nhits));
+    check(int'(w[29:20]) == nhits, $sformatf(
+          "RESYNC trailer hit count %0d, %0d sent", w[29:20], nhits));
     check(w[7:0] == crc_run, "RESYNC trailer CRC");
     check(w[19] == e.skip, "RESYNC trailer SKIPPED");
     check(!w[18] || x.trailer[18], "RESYNC trailer TRUNCATED");
@@ -401,8 +408,8 @@ module tb_sl_px_readout;
       e = chk[0];
       if (pos == 0 && e.cut && (ev_idx >= e.events.size() || w != e.events[ev_idx].header)) begin
         // The cut entry sent no further event.
-        check(!e.cut_pop, $sformatf("entry %0d was popped at RESYNC but sent no RESYNC trailer",
-                                    e.id));
+        check(!e.cut_pop, $sformatf(
+              "entry %0d was popped at RESYNC but sent no RESYNC trailer", e.id));
         n_cut_silent++;
         void'(chk.pop_front());
         ev_idx = 0;
@@ -414,8 +421,8 @@ module tb_sl_px_readout;
     x = e.events[ev_idx];
     done = 1'b0;
     if (pos == 0) begin
-      check(w == x.header, $sformatf("entry %0d event %0d header %08h, expected %08h", e.id,
-                                     ev_idx, w, x.header));
+      check(w == x.header, $sformatf(
+            "entry %0d event %0d header %08h, expected %08h", e.id, ev_idx, w, x.header));
       crc_run = crc_word(8'h00, w);
       nhits = 0;
       pos = 1;
@@ -423,8 +430,8 @@ module tb_sl_px_readout;
       // cap + 2 at the latest.
       if (e.quiet && ev_idx == 0) begin
         n_quiet++;
-        check(strobe_at <= e.cap + 2, $sformatf("header of entry %0d captured in %0d left in %0d",
-                                                e.id, e.cap, strobe_at));
+        check(strobe_at <= e.cap + 2, $sformatf(
+              "header of entry %0d captured in %0d left in %0d", e.id, e.cap, strobe_at));
       end
     end else if (w[31:30] == 2'b11) begin
       n_trailers_seen++;
@@ -435,10 +442,11 @@ module tb_sl_px_readout;
         n_resync_trailers++;
         done = 1'b1;
       end else begin
-        check(nhits == x.hits.size(), $sformatf("entry %0d event %0d ended after %0d of %0d hits",
-                                                e.id, ev_idx, nhits, x.hits.size()));
-        check(w == x.trailer, $sformatf("entry %0d event %0d trailer %08h, expected %08h", e.id,
-                                        ev_idx, w, x.trailer));
+        check(nhits == x.hits.size(), $sformatf(
+              "entry %0d event %0d ended after %0d of %0d hits", e.id, ev_idx, nhits, x.hits.size()
+              ));
+        check(w == x.trailer, $sformatf(
+              "entry %0d event %0d trailer %08h, expected %08h", e.id, ev_idx, w, x.trailer));
         if (w[19]) n_skip_events++;
         if (w[18]) n_truncated++;
         if (w[16]) n_mem_error++;
@@ -456,8 +464,12 @@ module tb_sl_px_readout;
       end
     end else begin
       check(nhits < x.hits.size() && w == x.hits[nhits], $sformatf(
-            "entry %0d hit %0d: %08h, expected %08h", e.id, nhits, w,
-            (nhits < x.hits.size()) ? x.hits[nhits] : 32'hx));
+            "entry %0d hit %0d: %08h, expected %08h",
+            e.id,
+            nhits,
+            w,
+            (nhits < x.hits.size()) ? x.hits[nhits] : 32'hx
+            ));
       crc_run = crc_word(crc_run, w);
       nhits++;
     end
@@ -479,8 +491,8 @@ module tb_sl_px_readout;
         if (take_word(out_data[j], x)) ends++;
       end
     end
-    check(retired == ends, $sformatf("retire %0d at strobe %0d, %0d entries ended", retired, x,
-                                     ends));
+    check(retired == ends, $sformatf("retire %0d at strobe %0d, %0d entries ended", retired, x, ends
+          ));
   endfunction
 
   // RESETS AND RESYNC
@@ -551,7 +563,7 @@ module tb_sl_px_readout;
     @(posedge clk);
 
     // OBSERVE
-    popped = (pop[0] & pop[1]) | (pop[1] & pop[2]) | (pop[0] & pop[2]);
+    popped  = (pop[0] & pop[1]) | (pop[1] & pop[2]) | (pop[0] & pop[2]);
     retired = int'((retire[0] & retire[1]) | (retire[1] & retire[2]) | (retire[0] & retire[2]));
     if (evt[EvEvent]) begin
       n_evt_event++;
@@ -561,8 +573,8 @@ module tb_sl_px_readout;
     if (evt[EvBufSingle]) n_single_evt++;
     check(!evt[EvBufDouble], "output FIFO double error");
     if (!in_reset && rst_n == 3'b111) begin
-      check(out_strobe == strobe_due, $sformatf("out_strobe %0b in cycle %0d", out_strobe,
-                                                cyc_now));
+      check(out_strobe == strobe_due, $sformatf("out_strobe %0b in cycle %0d", out_strobe, cyc_now
+            ));
       if (out_strobe) begin
         take_strobe(strobe_x, retired);
         held_data = out_data;
@@ -592,7 +604,7 @@ module tb_sl_px_readout;
     // ADVANCE THE TIMEBASE
     cycle++;
     resync_now = 1'b0;
-    cmd_next = '0;
+    cmd_next   = '0;
     if (reset_req) begin
       reset_req = 1'b0;
       reset_hold = 3 + rnd(4);
@@ -634,7 +646,7 @@ module tb_sl_px_readout;
         n_trailers_run = 0;
       end else begin
         strobe_due = running && cyc_now == SlotCycles - 1;
-        strobe_x = xing + 1;
+        strobe_x   = xing + 1;
         if (cyc_now == SlotCycles - 1) begin
           cyc_now = 0;
           seq_now++;
@@ -685,21 +697,27 @@ module tb_sl_px_readout;
         // A dropped record may cost one word at the next two strobes.
         allowance.push_back('{last_x: xing + 2, id: (tq.size() != 0) ? tq[0].id : -1});
       end else begin
-        rd_rsp <= '{valid: 1'b1, hit: mem[p.group][p.addr], single_err: rnd(50) == 0,
-                    double_err: 1'b0};
+        rd_rsp <= '{
+            valid: 1'b1,
+            hit: mem[p.group][p.addr],
+            single_err: rnd(50) == 0,
+            double_err: 1'b0
+        };
       end
     end
 
     // DRIVE
-    tick_next = '{running: running, cyc: 3'(cyc_now), seq: seq_now, since: '0};
+    tick_next   = '{running: running, cyc: 3'(cyc_now), seq: seq_now, since: '0};
     tick_copies = '{default: tick_next};
-    cmd_copies = '{default: cmd_next};
-    glitch_hv = {3{hv_next}};
+    cmd_copies  = '{default: cmd_next};
+    glitch_hv   = {3{hv_next}};
     if (glitches && !in_reset && rnd(200) == 0) begin
       int k;
       k = rnd(3);
       n_glitches++;
-      case (rnd(3))
+      case (rnd(
+          3
+      ))
         0: glitch_hv[k] = !glitch_hv[k];
         1: tick_copies[k].cyc = tick_copies[k].cyc ^ 3'(1 << rnd(3));
         default: cmd_copies[k].resync = !cmd_copies[k].resync;
@@ -710,8 +728,17 @@ module tb_sl_px_readout;
     cmd <= cmd_copies;
     head_valid <= glitch_hv;
     head <= (tq.size() != 0) ? tq[0].ev : sl_px_event_t'($urandom);
-    rcfg <= '{default: '{latency: 9'd100, window: 3'd4, drain: 5'd16, group_mask: 8'hFF,
-                         size_limit: limit, busy_level: 6'd24, orbit_len: 12'd3564}};
+    rcfg <= '{
+        default: '{
+            latency: 9'd100,
+            window: 3'd4,
+            drain: 5'd16,
+            group_mask: 8'hFF,
+            size_limit: limit,
+            busy_level: 6'd24,
+            orbit_len: 12'd3564
+        }
+    };
   endtask
 
   // OUTPUT FIFO UPSETS
@@ -722,7 +749,7 @@ module tb_sl_px_readout;
     int slot;
     int bit_index;
     logic [4:0] fill;
-    fill = dut.u_fifo.ptr_q.wr_ptr - dut.u_fifo.ptr_q.rd_ptr;
+    fill  = dut.u_fifo.ptr_q.wr_ptr - dut.u_fifo.ptr_q.rd_ptr;
     level = int'(fill);
     if (level == 0 || cyc_now > 4 || !running || in_reset || reset_req) return;
     slot = (int'(dut.u_fifo.ptr_q.rd_ptr) + rnd(level < 4 ? level : 4)) % 16;
@@ -750,8 +777,8 @@ module tb_sl_px_readout;
       step_cycle();
       guard++;
     end
-    check(tq.size() == 0 && chk.size() == 0, $sformatf("drain left %0d queued, %0d expected",
-                                                       tq.size(), chk.size()));
+    check(tq.size() == 0 && chk.size() == 0, $sformatf(
+          "drain left %0d queued, %0d expected", tq.size(), chk.size()));
     run_cycles(SlotCycles * 4, 1'b0);
     make_entries = 1'b1;
   endtask
@@ -782,7 +809,7 @@ module tb_sl_px_readout;
     for (int i = 0; i < crossings; i++) begin
       if (rnd(60) == 0) begin
         resync_next = 1'b1;
-        limit_next = (rnd(3) == 0) ? rnd(12) : 1023;
+        limit_next  = (rnd(3) == 0) ? rnd(12) : 1023;
       end
       if (rnd(400) == 0) reset_req = 1'b1;
       if (rnd(5) == 0) burst = 1 + rnd(20);
@@ -828,15 +855,15 @@ module tb_sl_px_readout;
     stream_phase(1500, 50, 8, 30, 10, 10);
     // Size limit and sparse traffic
     resync_next = 1'b1;
-    limit_next = 7;
+    limit_next  = 7;
     run_cycles(SlotCycles * 3, 1'b0);
     stream_phase(1500, 60, 6, 10, 20, 5);
     resync_next = 1'b1;
-    limit_next = 0;
+    limit_next  = 0;
     run_cycles(SlotCycles * 3, 1'b0);
     stream_phase(400, 30, 4, 0, 0, 20);
     resync_next = 1'b1;
-    limit_next = 1023;
+    limit_next  = 1023;
     run_cycles(SlotCycles * 3, 1'b0);
     stream_phase(1000, 10, 4, 0, 0, 10);
     // RESYNC in events, resets, TMR glitches and FIFO upsets
@@ -855,16 +882,17 @@ module tb_sl_px_readout;
     check(n_rule_strobes > 5000, "the idle rule was exercised");
     check(n_quiet > 100, "headers after an idle queue were timed");
     check(n_evt_event_run == n_trailers_run, $sformatf(
-          "%0d event counts and %0d trailers since the last reset", n_evt_event_run,
-          n_trailers_run));
+          "%0d event counts and %0d trailers since the last reset", n_evt_event_run, n_trailers_run
+          ));
     $display("tb_sl_px_readout: %0d events, %0d skipped, %0d truncated, %0d MEM_ERROR", n_events,
              n_skip_events, n_truncated, n_mem_error);
     $display("tb_sl_px_readout: %0d RESYNC (%0d RESYNC trailers, %0d silent), %0d resets",
              n_resyncs, n_resync_trailers, n_cut_silent, n_resets);
-    $display("tb_sl_px_readout: %0d glitches, %0d TMR events, %0d FIFO flips", n_glitches, n_tmr_evt,
-             n_flips);
-    $display("tb_sl_px_readout: %0d strobes under the idle rule, %0d IDLE words excused by dropped records",
-             n_rule_strobes, n_idle_allowed);
+    $display("tb_sl_px_readout: %0d glitches, %0d TMR events, %0d FIFO flips", n_glitches,
+             n_tmr_evt, n_flips);
+    $display(
+        "tb_sl_px_readout: %0d strobes under the idle rule, %0d IDLE words excused by dropped records",
+        n_rule_strobes, n_idle_allowed);
     $display("tb_sl_px_readout: %0d headers timed after an idle queue", n_quiet);
     $display("tb_sl_px_readout: %0d checks, %0d errors", checks, errors);
     if (errors == 0) $display("tb_sl_px_readout: PASS");

@@ -276,9 +276,8 @@ module tb_sl_px_trigger;
 
   // CROSSING START
   // Cycle 0: retire, count, RESYNC, runs and the crossing's trigger.
-  function automatic void crossing_start(input int retired, input bit popped,
-                                         output bit resync, output bit counter_reset,
-                                         output bit trig_valid);
+  function automatic void crossing_start(input int retired, input bit popped, output bit resync,
+                                         output bit counter_reset, output bit trig_valid);
     int count0;
     bit move;
     bit take;
@@ -516,9 +515,15 @@ module tb_sl_px_trigger;
                   "entry with a double error not emptied");
           end else begin
             `CHECK(head == queue[0].ev, $sformatf(
-                  "head %0d (skip %0b number %0d count %0d) differs from the model (skip %0b number %0d count %0d)",
-                  queue[0].written, head.skip, head.number, head.count, queue[0].ev.skip,
-                  queue[0].ev.number, queue[0].ev.count));
+                   "head %0d (skip %0b number %0d count %0d) differs from the model (skip %0b number %0d count %0d)",
+                   queue[0].written,
+                   head.skip,
+                   head.number,
+                   head.count,
+                   queue[0].ev.skip,
+                   queue[0].ev.number,
+                   queue[0].ev.count
+                   ));
           end
           if (queue[0].shown < 0) begin
             queue[0].shown = cycle;
@@ -544,7 +549,7 @@ module tb_sl_px_trigger;
         exp_skipped = 0;
         exp_lost = 0;
         `CHECK(discard == (exp_discard_due ? 16'(exp_discard) : 16'd0), $sformatf(
-              "discard %0d, expected %0d", discard, exp_discard_due ? exp_discard : 0));
+               "discard %0d, expected %0d", discard, exp_discard_due ? exp_discard : 0));
         if (exp_discard_due && exp_discard != 0) n_discards++;
         exp_discard_due = 1'b0;
       end else begin
@@ -557,8 +562,8 @@ module tb_sl_px_trigger;
       end
       if (running && cyc_now == 2) busy_count = count;
       if (running) begin
-        `CHECK(busy == (busy_count >= busy_level), $sformatf("busy %0b with count %0d level %0d",
-                                                            busy, busy_count, busy_level));
+        `CHECK(busy == (busy_count >= busy_level), $sformatf(
+               "busy %0b with count %0d level %0d", busy, busy_count, busy_level));
         if (busy) n_busy_high++;
       end
 
@@ -566,7 +571,7 @@ module tb_sl_px_trigger;
       if (free_known && !resync_now) begin
         for (int g = 0; g < NumGroups; g++) begin
           `CHECK(10'(free_v[g] - free_prev[g]) <= 10'd512, $sformatf(
-                "free pointer %0d moved back from %0d to %0d", g, free_prev[g], free_v[g]));
+                 "free pointer %0d moved back from %0d to %0d", g, free_prev[g], free_v[g]));
         end
       end
       // Starts are in queue order, so the first entry with records bounds
@@ -575,8 +580,11 @@ module tb_sl_px_trigger;
         if (!queue[i].ev.skip && !queue[i].damaged) begin
           for (int g = 0; g < NumGroups; g++) begin
             `CHECK(not_after(free_v[g], queue[i].ev.start[g]), $sformatf(
-                   "free pointer %0d at %0d past the start %0d of a waiting entry", g, free_v[g],
-                   queue[i].ev.start[g]));
+                   "free pointer %0d at %0d past the start %0d of a waiting entry",
+                   g,
+                   free_v[g],
+                   queue[i].ev.start[g]
+                   ));
           end
           break;
         end
@@ -604,7 +612,7 @@ module tb_sl_px_trigger;
       if (hv && last_hv && queue.size() != 0 && queue[0].damaged) begin
         check(free_v == free_prev, "free pointers held by an entry with a double error");
       end
-      free_prev = free_v;
+      free_prev  = free_v;
       free_known = !resync_now;
 
       // Table requests go out in cycles 0 to W.
@@ -688,7 +696,7 @@ module tb_sl_px_trigger;
         if (decoded == CmdResync) begin
           // The readout pops a head whose header it wrote, with its RESYNC trailer.
           resync_now = 1'b1;
-          pop_next = last_hv && !popped_last && queue.size() != 0 && rnd(4) != 0;
+          pop_next   = last_hv && !popped_last && queue.size() != 0 && rnd(4) != 0;
           if (pop_next) ret_due.push_back(xing + 1 + rnd(2));
           n_resyncs++;
         end
@@ -708,8 +716,13 @@ module tb_sl_px_trigger;
       if (cyc_now == 6 && since_now > drain) close_row();
       if (cyc_now == SlotCycles - 1) begin
         // Fast command of this crossing
-        case (rnd(1000) < p_resync ? 3 : (rnd(100) < p_counter_reset ? 2 :
-            (rnd(100) < p_trigger ? 1 : 0)))
+        case (rnd(
+            1000
+        ) < p_resync ? 3 : (rnd(
+            100
+        ) < p_counter_reset ? 2 : (rnd(
+            100
+        ) < p_trigger ? 1 : 0)))
           1: begin
             decoded = CmdTrigger;
             trig_t = seq_now - 9'(lat);
@@ -741,15 +754,26 @@ module tb_sl_px_trigger;
       void'(rsp_due.pop_front());
       row_rsp <= '{
           valid: 1'b1,
-          row: written(r) ? table_rows[r].row : sl_px_row_t'({$urandom, $urandom, $urandom, $urandom}),
+          row:
+          written
+          (
+              r
+          ) ?
+          table_rows[r].row
+          :
+          sl_px_row_t
+          '(
+          {$urandom, $urandom, $urandom, $urandom}
+          ),
           written: written(r),
           double_err: written(r) ? bad_row[r] : (rnd(10) == 0)
       };
     end
 
     // DRIVE
-    tick_copies = '{default: '{running: running, cyc: 3'(cyc_now), seq: seq_now,
-                               since: 10'(since_now)}};
+    tick_copies = '{
+        default: '{running: running, cyc: 3'(cyc_now), seq: seq_now, since: 10'(since_now)}
+    };
     cmd_copies = '{default: cmd_next};
     trig_copies = '{default: trig_next};
     pop_copies = {3{pop_next}};
@@ -758,7 +782,9 @@ module tb_sl_px_trigger;
       int k;
       k = rnd(3);
       n_glitches++;
-      case (rnd(5))
+      case (rnd(
+          5
+      ))
         0: trig_copies[k].valid = !trig_copies[k].valid;
         1: pop_copies[k] = !pop_copies[k];
         2: tick_copies[k].cyc = tick_copies[k].cyc ^ 3'(1 << rnd(3));
@@ -772,8 +798,17 @@ module tb_sl_px_trigger;
     trig <= trig_copies;
     pop <= pop_copies;
     retire <= retire_copies;
-    rcfg <= '{default: '{latency: 9'(lat), window: 3'(win), drain: 5'(drain), group_mask: 8'hFF,
-                         size_limit: 10'd1023, busy_level: 6'(busy_level), orbit_len: 12'd3564}};
+    rcfg <= '{
+        default: '{
+            latency: 9'(lat),
+            window: 3'(win),
+            drain: 5'(drain),
+            group_mask: 8'hFF,
+            size_limit: 10'd1023,
+            busy_level: 6'(busy_level),
+            orbit_len: 12'd3564
+        }
+    };
   endtask
 
   task automatic run_crossings(input int n, input int flips);
@@ -781,7 +816,9 @@ module tb_sl_px_trigger;
       step_cycle();
       if (flips != 0 && rnd(flips) == 0 && !in_reset && running) begin
         @(negedge clk);
-        case (rnd(4))
+        case (rnd(
+            4
+        ))
           0: flip_queue(1'b1);
           1: flip_head();
           default: flip_queue(1'b0);
@@ -823,7 +860,7 @@ module tb_sl_px_trigger;
 
     // Normal traffic with NO_DATA windows after the start
     p_trigger = 40;
-    hold_max = 12;
+    hold_max  = 12;
     run_crossings(3000, 0);
 
     // Table double errors and queue upsets
@@ -878,12 +915,16 @@ module tb_sl_px_trigger;
     check(n_busy_high > 0 && n_discards > 0, "busy and RESYNC discards");
     check(n_glitches > 0 && n_tmr_evt > 0, "TMR mismatches counted");
     check(n_single_evt >= n_single_shown && n_single_evt <= n_single_flips, $sformatf(
-          "%0d single-error events for %0d flips (%0d presented)", n_single_evt, n_single_flips,
-          n_single_shown));
+          "%0d single-error events for %0d flips (%0d presented)",
+          n_single_evt,
+          n_single_flips,
+          n_single_shown
+          ));
     check(n_double_evt == n_double_shown && n_double_shown > 0, $sformatf(
           "%0d double-error events for %0d presented entries", n_double_evt, n_double_shown));
-    $display("tb_sl_px_trigger: %0d captured, %0d skip entries, %0d skipped, %0d lost, %0d runs at 65,535",
-             n_captured, n_skip_entries, n_skipped, n_lost, n_run_max);
+    $display(
+        "tb_sl_px_trigger: %0d captured, %0d skip entries, %0d skipped, %0d lost, %0d runs at 65,535",
+        n_captured, n_skip_entries, n_skipped, n_lost, n_run_max);
     $display("tb_sl_px_trigger: %0d NO_DATA, %0d MEM_ERROR, %0d HITS_LOST, %0d quiet heads",
              n_no_data, n_mem_error, n_hits_lost, n_quiet);
     $display("tb_sl_px_trigger: %0d RESYNC, %0d resets, %0d discards, %0d exact free checks",
@@ -895,5 +936,7 @@ module tb_sl_px_trigger;
     else $display("tb_sl_px_trigger: FAIL");
     $finish;
   end
+
+  `undef CHECK
 
 endmodule
