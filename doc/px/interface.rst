@@ -291,7 +291,7 @@ captured in crossing ``k + 1`` and holds:
   window, once, in group order and then in arrival order;
 - the BX label that crossing ``t`` had;
 - ``HITS_LOST`` if a crossing of the window at or after ``s`` is marked
-  lost in any group;
+  lost in any group, taken from the rows read without a double error;
 - ``NO_DATA`` if the window began before the start (``t`` before ``s``,
   that is ``since(k) < L``). Such an event holds the records of the window
   from ``s`` on, and its BX label is 4,095 if crossing ``t`` is before
@@ -300,8 +300,9 @@ captured in crossing ``k + 1`` and holds:
 A trigger with ``t = s`` is not ``NO_DATA`` and holds every record of its
 window, because the buffer held nothing before ``s``.
 
-A double error in the table row of crossing ``t - 1`` or of any crossing of
-the window gives an event without hits, with ``MEM_ERROR`` set and, if the
+A row not written since the start gives the start value whatever its
+double-error flag, because it may hold anything. A double error in the
+table row of crossing ``t - 1`` or of any crossing of the window gives an event without hits, with ``MEM_ERROR`` set and, if the
 row of ``t`` is among them, BX label 4,095.
 
 The rule ``L >= D + W + 3`` guarantees that every crossing of the window
@@ -342,7 +343,9 @@ Readout
 The readout takes the queue entries in order. For an event it sends a
 header, one hit word per record of groups 0 to 7, and a trailer. It reads at
 most ``SIZE_LIMIT`` records of the event and sets ``TRUNCATED`` if any
-record was not read. A record that cannot be corrected (a double error in
+record was not read, so with ``SIZE_LIMIT`` 0 an event has no hit words
+and ``TRUNCATED`` is set if its window held records. A record that cannot
+be corrected (a double error in
 the hit memory) counts as read but is not sent, and the event gets
 ``MEM_ERROR``.
 
@@ -406,8 +409,9 @@ A RESYNC decoded in crossing ``r`` restarts the buffer at crossing
 
 - The event being sent ends at once with a trailer that has ``RESYNC``
   set, carries the hit count and CRC of the words sent, and keeps its other
-  flags. An event whose header has not yet been written is dropped with the
-  queue. Words already in the output FIFO are sent.
+  flags. A record whose read is still under way is not sent. An event
+  whose header has not yet been written is dropped with the queue. Words
+  already in the output FIFO are sent.
 - Queued entries and skip runs are dropped, and so are the records held in
   the lane FIFOs and memories. A record taken in cycle 6 or 7 of crossing
   ``r`` is not yet checked when the RESYNC takes effect, so it is dropped
@@ -415,7 +419,8 @@ A RESYNC decoded in crossing ``r`` restarts the buffer at crossing
   groups, the records between the free pointer and the reservation pointer
   and the records taken but not yet checked. Counter 44
   adds the queue entries whose header had not been written and the skip
-  runs still waiting.
+  runs still waiting. A skip entry with no event open at the RESYNC counts
+  as one, even if some of its events were sent.
 - The event counter restarts at 0, and the shadow configuration is applied
   if it passes the checks below.
 - BX, orbit and crossing counters are unchanged.
