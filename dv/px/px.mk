@@ -46,6 +46,8 @@ px-synth:
 	mkdir -p $(PX_SYN_DIR)
 	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/px/config.mk \
 		SL_ROOT=$(CURDIR) WORK_HOME=$(CURDIR)/$(PX_SYN_DIR) NUM_CORES=$(JOBS) synth
-	NETLIST=$$(ls $(PX_SYN_DIR)/results/asap7/shoreline_px/base/1_2_yosys.v) SL_ROOT=$(CURDIR) \
+	set -o pipefail; NETLIST=$$(ls $(PX_SYN_DIR)/results/asap7/shoreline_px/base/1_2_yosys.v) SL_ROOT=$(CURDIR) \
 		sta -no_init -exit syn/px/sta.tcl | tee $(PX_SYN_DIR)/timing.rpt
+	@! grep -q "^Error" $(PX_SYN_DIR)/timing.rpt
 	@grep -q "slack" $(PX_SYN_DIR)/timing.rpt
+	@grep -A1 "Chip area for top module" $(PX_SYN_DIR)/reports/asap7/shoreline_px/base/synth_stat.txt

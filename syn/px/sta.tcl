@@ -1,0 +1,17 @@
+# Slow-corner timing of the synthesized Shoreline-PX netlist.
+set platform $::env(FLOW_HOME)/platforms/asap7
+foreach lib [glob $platform/lib/NLDM/*RVT_SS*.lib*] {
+  read_liberty $lib
+}
+foreach macro {fakeram7_256x32 fakeram_256x128 fakeram7_64x256} {
+  read_liberty $platform/lib/NLDM/$macro.lib
+}
+read_verilog $::env(NETLIST)
+link_design sl_px_top
+read_sdc $::env(SL_ROOT)/syn/px/constraint.sdc
+
+# Before placement the reset nets are not buffered, so only the core_clock
+# group (data pins) is meaningful here.
+report_checks -path_delay max -path_group core_clock -group_path_count 20 -format end
+report_checks -path_delay max -path_group core_clock -fields {slew cap} -digits 1
+report_checks -path_delay min -path_group core_clock -group_path_count 5 -format end

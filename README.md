@@ -1,4 +1,17 @@
-# Shoreline-AE
+# Shoreline
+
+This repository holds two radiation-tolerant blocks for front-end ASICs of
+a hadron-collider detector upgrade. Each has its own top, file list,
+specification, tests and sign-off, and they share only the primitives in
+`rtl/prim` (triplicated register, SEC-DED, reset generator, fast-command
+vote, I2C target, CRC-8).
+
+- Shoreline-AE (`sl_top`, `rtl/sl.f`, `doc/`) is a neural autoencoder for a
+  calorimeter concentrator.
+- Shoreline-PX (`sl_px_top`, `rtl/px/sl_px.f`, `doc/px/`) is the hit buffer
+  and trigger matcher of a pixel readout chip.
+
+## Shoreline-AE
 
 Shoreline-AE is a radiation-tolerant neural autoencoder block for the
 front-end concentrator ASIC of a calorimeter trigger. On every bunch
@@ -20,7 +33,7 @@ buffers and weights are corrected without losing a frame.
  scl, sda <──> sl_slow_ctrl (I2C target, triplicated register file, upset counters)
 ```
 
-## Features
+### Features
 
 - Fixed latency: a frame for crossing `t` leaves in cycle 0 of crossing
   `t + L`, with a fixed pipeline depth of 5 crossings from the aligned read.
@@ -47,6 +60,55 @@ The interface, registers and arithmetic are specified in
 `doc/microarchitecture.rst` and the review findings in
 `doc/design_review.rst`. Software uses `sw/sl_regs.h`.
 
+## Shoreline-PX
+
+Shoreline-PX keeps every pixel hit for the trigger latency `L` (16 to 500
+crossings) and sends, for each trigger, one event with the hits of the
+triggered crossings on four 32-bit output links. The pixel matrix stamps
+hits with the crossing number `ts` that the block drives, and eight
+column-group drains hand them over in time order. It runs on one 320 MHz
+clock, locked to the 40 MHz bunch clock, with 8 cycles per crossing.
+
+```
+ hit_valid/ready/data x8 --> sl_px_hit_in --> sl_px_hit_mem (8 x 512 records, SEC-DED) --> sl_px_readout --> out_data x4
+                                  |                 ^                                          ^              out_strobe
+                           counts per crossing      | free pointers                            | queue head
+                                  v                 |                                          |
+                            sl_px_bx_table (512 rows) <--> sl_px_trigger (capture, queue, skip runs, busy) --> busy
+                                                                  ^
+ fcmd, bx_marker --> sl_px_timing (slot, crossing, BX, orbit and event counters, commands) --> ts
+ scl, sda <--> sl_px_slow_ctrl (I2C target, triplicated register file, counters)
+```
+
+### Features
+
+- Eight drain lanes with valid/ready, at most one record per cycle each, 4
+  records per crossing sustained per group. Records are SEC-DED encoded at
+  the port and checked for lateness (drain limit `D` up to 24 crossings),
+  order and space on the corrected fields.
+- An address is reserved at acceptance, so every counted record is written.
+  A full memory drops records instead of stalling a drain, and marks the
+  crossing lost.
+- A BX table of 512 rows closes one crossing per crossing. Each trigger is
+  captured from it as eight ranges, so no later write can change a queued
+  event.
+- A trigger queue of 32 SEC-DED entries and a four-run skip FIFO, so every
+  trigger gives exactly one event, in order, with contiguous event numbers.
+  Skipped triggers are sent as empty `SKIPPED` events, and `busy` is raised
+  at a programmed level.
+- Events of header, hit words and trailer with hit count, flags and CRC-8.
+  A size limit truncates an event, and RESYNC restarts the buffer and ends
+  the current event with a flagged trailer.
+- Triplicated control state with voter feedback, SEC-DED on every memory
+  and buffer, a three-sample vote on the fast-command byte, and 45 counters
+  readable over I2C.
+
+The ports, rules and registers are specified in `doc/px/interface.rst`,
+the organisation in `doc/px/microarchitecture.rst`, the review findings in
+`doc/px/design_review.rst`, the verification in `doc/px/verification.rst`
+and the fault injection in `doc/px/fault_injection.rst`. Software uses
+`sw/sl_px_regs.h`.
+
 ## Using it
 
 The test command, which CI runs, is:
@@ -55,24 +117,38 @@ The test command, which CI runs, is:
 make ci
 ```
 
-It runs lint (Verilator `-Wall`, slang and the Verible format check),
-elaboration checks in Yosys, the register-header and generated-table checks,
-the unit and top-level tests, the encoder check against onnxruntime, the
-formal proofs, the planted-bug (mutant) runs, coverage and the CI share of
-the fault injection. The parts run side by side in five lanes, and each
-part's log lands in `build/parts`. Every random top-level test runs on three
-fixed seeds. `make synth` synthesizes the full design for ASAP7 and reports
-slow-corner timing, `make fi-full` runs all 20,000 flips, `make pnr` lays out
-the units, `make unit-reduced` runs the MAC and aligner testbenches at the
-reduced layout sizes, and `make gl-xstart`, `gl-top` and `gl-upset` simulate
-the synthesized netlist. None of these is part of CI.
+It runs, for each block, lint (Verilator `-Wall`, slang and the Verible
+format check), elaboration checks in Yosys, the register-header checks, the
+unit and top-level tests, the formal proofs, coverage and the CI share of
+the fault injection, and for Shoreline-AE also the generated-table check,
+the encoder check against onnxruntime and the planted-bug (mutant) runs.
+The parts run side by side in seven lanes, and each part's log lands in
+`build/parts`. Every random top-level test runs on three fixed seeds.
+
+Outside CI:
+
+- Shoreline-AE: `make synth` synthesizes the full design for ASAP7 and
+  reports slow-corner timing, `make fi-full` runs all 20,000 flips, `make
+  pnr` lays out the units, `make unit-reduced` runs the MAC and aligner
+  testbenches at the reduced layout sizes, `make encoder-budget` measures
+  the float-encoder error step by step, and `make gl-xstart`, `gl-top` and
+  `gl-upset` simulate the synthesized netlist.
+- Shoreline-PX: `make model` model-checks the buffer protocol with Murphi
+  (it installs the Debian package rumur), `make px-fi-full` runs 20,000
+  flips, `make px-mutants` runs the planted test bugs and `make px-synth`
+  synthesizes the block for ASAP7.
 
 The tools are Verilator 5, slang, Yosys with `read_slang`, SymbiYosys,
-OpenROAD-flow-scripts for synthesis and layout, Icarus Verilog for the
+rumur, OpenROAD-flow-scripts for synthesis and layout, Icarus Verilog for the
 gate-level start from X, and Python 3 with NumPy, onnx and
 onnxruntime (installed by `.ci/run`).
 
-## Release 1.0
+## Release 1.0 of Shoreline-AE
+
+Of the seven units, `sl_timing`, `sl_weight_store` and `sl_frame_builder`
+have passed `make pnr`, the store on its RTL before the repair-bank fix.
+`sl_link_align`, `sl_unpack_norm`, `sl_mac_array` and `sl_slow_ctrl` have
+not.
 
 Release 1.0 has every feature listed above, and no known data corruption or
 hang. For it we ran, on this machine:
@@ -96,6 +172,8 @@ of the released RTL. The known issues below give the open points.
 All figures come from runs on this machine. The make target that measured
 each one is named with it.
 
+### Shoreline-AE
+
 | Result | Measured | Target | Make target |
 | --- | --- | --- | --- |
 | Frame timing | every frame of every top-level test, 85 runs over three seeds, in cycle 0 of crossing `t + L`, `out_strobe` once per 11 cycles, zero cycles of deviation | zero deviation | `top-test` |
@@ -115,7 +193,8 @@ each one is named with it.
 | Single flips into the netlist's triplicated copies | 300 flips into all 45 triplicated registers (260 flops), no frame slipped or wrong | no miss, at least 300 flips | `gl-upset` |
 | Layout of `sl_timing` (full size) | 6,666 of 6,666 nets routed, 0 DRC, setup +797.9 ps (WC) and +982.6 ps (BC), hold +27.9 ps (WC) and +19.4 ps (BC), 858.2 µm², 6,651 cells | routed, clean, no negative slack | `pnr-sl_timing` |
 | Layout of `sl_weight_store` (full size, with its fakeram macros) | 5,724 of 5,724 nets routed, 0 DRC, setup +470.6 ps (WC) and +1,355.4 ps (BC), hold +23.4 ps (WC) and +10.9 ps (BC), 2,384.1 µm², 5,532 cells | routed, clean, no negative slack | `pnr-sl_weight_store` |
-| Layouts of `sl_link_align`, `sl_unpack_norm`, `sl_mac_array`, `sl_frame_builder` and `sl_slow_ctrl` | not finished: each passed CTS and global routing with WC setup slack from +546 to +1,045 ps, then stopped in detailed routing | routed, clean, no negative slack | `pnr-<unit>` (missed, see known issues) |
+| Layout of `sl_frame_builder` (full size) | 40,100 of 40,100 nets routed, 0 DRC, setup +618.5 ps (WC) and +1,225.0 ps (BC), hold +42.7 ps (WC) and +32.7 ps (BC), 5,597.9 µm², 39,537 cells, in 2 h 23 min on 8 threads | routed, clean, no negative slack | `pnr-sl_frame_builder` |
+| Layouts of `sl_link_align`, `sl_unpack_norm`, `sl_mac_array` and `sl_slow_ctrl` | not finished: each passed CTS and global routing with WC setup slack from +725 to +1,045 ps, then stopped in detailed routing | routed, clean, no negative slack | `pnr-<unit>` (missed, see known issues) |
 | Formal proofs | triplicated register and output strobe; weight store: one port grant per cycle, a ring repair granted in its own MAC cycle of the next slot from the bank of that slot, a scrub write-back never on an address written after its read (all unbounded, `abc pdr`); a taken commit ends within `N + 142` crossings (4-step induction) | pass | `formal` |
 | Weight sets never mixed in a frame | proved unbounded at full size with ring repairs in any cycle (4-step induction), and the same property holds as `a_set_words` in every top-level run | proved | `formal-commit_sets` |
 | Fault injection, 20,000 single-flop flips over two stimuli | no miss on the released RTL: no latency slip, no frame changed by triplicated or ECC state, no ring or datapath flip spoiling more than one frame, every spoiled ring frame flagged | no miss | `fi-full` |
@@ -150,22 +229,44 @@ from the flow's synthesis (`pnr-sizes`) are:
 
 | Unit | Cells | Area (µm²) | Laid out at |
 | --- | --- | --- | --- |
-| `sl_timing` | 5,878 | 788 | full size |
+| `sl_timing` | 5,916 | 794 | full size |
 | `sl_link_align` | 72,233 | 10,151 | 4 links |
 | `sl_unpack_norm` | 20,845 | 2,758 | full size |
 | `sl_mac_array` | 136,492 | 21,948 | 1 tile, 4 filters, 8 latents, 36 lanes |
-| `sl_weight_store` | 4,852 | 2,276 | full size |
+| `sl_weight_store` | 4,870 | 2,275 | full size |
 | `sl_frame_builder` | 37,399 | 5,278 | full size |
-| `sl_slow_ctrl` | 22,469 | 3,414 | full size |
+| `sl_slow_ctrl` | 22,473 | 3,400 | full size |
 
-These counts and the port budget come from the RTL before the release mask
-and the repair-bank fix, which add a few triplicated flops to `sl_timing`,
-`sl_slow_ctrl` and `sl_weight_store` and change no port.
+These counts and the port budget come from the released RTL. The worst
+unit-to-unit path of the budget sums to 1,365 ps of the 2,270 ps period
+(`pnr-budget`).
+
+### Shoreline-PX
+
+| Result | Measured | Target | Make target |
+| --- | --- | --- | --- |
+| Events against the reference model | every header, hit word and trailer of 85 runs (28 tests on three seeds and the model self-check) as the model predicts | bit-exact | `px-top-test` |
+| Reference load: 0.4 hits per group per crossing in clusters of 1 to 4, one trigger per 40 crossings, `L` = 500, `W` = 4, 100,000 crossings | 2,471 to 2,499 events and about 320,000 records per seed, every event exact, no record dropped and no trigger skipped | no drop, no skip | `px-top-test` (`reference`) |
+| Sustained rate | 4 records per crossing in every group, 96,000 records per seed, none dropped and no drain held | 4 per crossing | `px-top-test` (`sustained`) |
+| Header latency with an idle queue | by crossing `k + 3` for every such trigger | `k + 3` | `px-top-test` |
+| IDLE words while events wait | none beyond the rule of the specification in any run | none | `px-top-test` |
+| Unit testbenches | timing, slow control, lanes, BX table, trigger unit, readout and a smoke run of the top pass | pass | `px-unit` |
+| Protocol models | buffer model at five sizes (0.24 to 1.9 million states) and cycle model at two sizes (up to 3.4 million states) pass, and four counterexample runs stop on their expected errors | pass | `model` |
+| Formal proofs | lane pointers, a record written once at its reserved address, queue order, trigger count, output strobe (unbounded); lane data and free pointer (bounded at 40 cycles) | pass | `px-formal` |
+| Fault injection | 20,000 flips over the reference load and a trigger-heavy load with skip runs and RESYNC, no miss; 2,000 in CI, no miss | no miss | `px-fi-full`, `px-fi-ci` |
+| RTL line and branch coverage | 97.6% of lines and 97.6% of branches | 90%, every cover point | `px-coverage` |
+| Planted test bugs | 30 rows drawn, not yet run to the end (see known issues) | 30, at most two waived | `px-mutants` |
+| Worst setup slack, ASAP7 slow corner, synthesized netlist | +1,223 ps at 3,125 ps (the readout's first read from the trigger queue's head) | positive | `px-synth` |
+| Worst hold slack, same netlist | -18.9 ps, only at the two I2C synchronizer flops fed straight from input pins | positive | `px-synth` |
+| Area after synthesis | 26,235 µm² with the 19 memory macros, 123,041 cells | | `px-synth` |
+| Layout at 320 MHz | not run (see known issues) | routed, clean, no negative slack | `pnr` |
 
 ## Known issues
 
 Each line is a check that is unmet, a weakness found by a test, a probe or
 by reasoning, or a part not yet built.
+
+### Shoreline-AE
 
 - In the `random_showers` case only 96.51% of latent codes fall within
   2 LSB of the floating-point encoder fed with channel values, against 99%
@@ -179,17 +280,17 @@ by reasoning, or a part not yet built.
   Scales of 9 and 10 reach 98.23% and 100% only by clamping a feature on
   11.7% and 37.5% of the crossings. The other four cases reach 99.10%
   (`narrow_core`) to 100%.
-- Place and route is signed off for `sl_timing` (released RTL) and
-  `sl_weight_store` (RTL before the repair-bank fix, which adds one
-  triplicated flop and a bank select on the repair address). The other five
-  units are not signed off after two attempts each. No failing timing path
-  was found. Every second attempt passed CTS and global routing with
-  positive WC setup slack, and the misses are run time and memory in
-  detailed routing (7 to 9 GB and over 45 minutes per unit at two threads):
-  - `sl_frame_builder`: the first attempt failed in CTS, when hold repair
-    reached its buffer limit at -191 ps, because the port delays then
-    counted from the ideal clock edge. The second passed global routing at
-    +546.2 ps and was killed for memory in detailed routing.
+- Place and route is signed off for `sl_timing` and `sl_frame_builder`
+  (released RTL) and `sl_weight_store` (RTL before the repair-bank fix,
+  which adds one triplicated flop and a bank select on the repair address,
+  so the store must be laid out again). `sl_frame_builder` passed on its
+  third attempt, run alone with all eight threads, where detailed routing
+  converged from 8,629 to 0 violations in seven passes. The
+  other four units are not signed off after two attempts each and have not
+  had their third, one-at-a-time attempt yet. No failing timing path was
+  found. Every second attempt passed CTS and global routing with positive
+  WC setup slack, and the misses are run time and memory in detailed
+  routing (7 to 9 GB and over 45 minutes per unit at two threads):
   - `sl_unpack_norm`: the first attempt was stopped in detailed routing when
     the SDC changed. The second passed global routing at +1,032.4 ps and was
     killed for memory at 70% of the first detailed-routing pass.
@@ -211,8 +312,8 @@ by reasoning, or a part not yet built.
   harnesses release the three reset copies together, upset no flop and merge
   the triplicated copies, so staggered releases and upsets are covered by
   simulation and fault injection only.
-- The gate-level runs used a netlist synthesized before the last RTL changes
-  of the release, and `gl-upset` ran with its own copy of the commit search.
+- `make synth` has not run on the released RTL, and the gate-level runs
+  used a netlist synthesized before the last RTL changes of the release, and `gl-upset` ran with its own copy of the commit search.
   It now uses the shared one of the top-level tests and the fault-injection
   plans, with the same start, step and span, and has not run since. The
   Verilator model of the netlist takes about an hour to verilate (one
@@ -245,3 +346,41 @@ by reasoning, or a part not yet built.
 - CI meets its half-hour aim only on an otherwise idle machine. The lanes
   ask for about 22 threads on 8 cores, and with layouts running at the
   lowest priority beside it a full `.ci/run` took 50.3 minutes.
+
+### Shoreline-PX
+
+- Layout (`make pnr`) and gate-level simulation have not been set up or run
+  for Shoreline-PX, so its timing at 320 MHz is not signed off. The
+  synthesized netlist meets setup with ideal clocks and no wires. Its two
+  hold violations are the I2C synchronizer flops, which take input pins
+  with a zero minimum input delay, as in the autoencoder.
+- The 30 planted test bugs were drawn once (`px-mutants-draw`), but their
+  run did not finish within the session on the loaded machine: of the first
+  21 rows, 15 were killed, M05 timed out and M04, M06, M07, M11 and M17
+  survived, with the equivalence proofs of the survivors not yet done. The
+  run takes over 40 minutes under load, so `px-mutants` is not yet part of
+  CI.
+- A flip in the capture's datapath count of records to read (`load_q`) can
+  make one event read far too many records and delay up to 53 later events,
+  and in two of 20,000 flips it also moved `out_strobe`, `busy` or `ts`
+  (`px-fi-full`). A flip in a unit's event register can set the sticky
+  `ERROR.SKIP_OVERFLOW` falsely.
+- `px-fi-full` counts the words of a spoiled event that arrive after a
+  false trailer with that event, and does not count later events that are
+  intact but late as spoiled.
+- A double error in a count entry or in the held closing count leaves the
+  group's closing pointer wrong until the next RESYNC. SEC-DED covers single
+  errors only there.
+- The hit memory's read-valid and bank-select flops are single copies, so a
+  flip spoils one read.
+- The closing pointer against the reservation pointer is not proved. The
+  free-pointer proof is bounded at 40 cycles and never reaches a skip entry
+  at the head with an entry behind it, which only simulation checks.
+- The Murphi models leave out BX labels, the size limit, SEC-DED, the mask,
+  busy, the output FIFO, reset, upsets and configuration changes, and the
+  cycle model covers one group without RESYNC.
+- Which records a nearly full memory accepts is left open by the
+  specification, so in `free_order` about 2,000 of 4,700 records of group 0
+  are checked only against bounds.
+- Verilator does not count a line that leaves a function by an early
+  `return`, so 15 lines of `sl_px_regfile` read as missed in `px-coverage`.
