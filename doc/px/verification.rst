@@ -342,15 +342,15 @@ Each random test runs on seeds 1, 2 and 3.
 Results
 -------
 
-``make px-top-test`` builds the harness (about a minute) and runs 70 runs
-(23 tests on three seeds and ``model_self``) side by side, ``PX_TOP_JOBS``
+``make px-top-test`` builds the harness (about a minute) and runs 85 runs
+(28 tests on three seeds and ``model_self``) side by side, ``PX_TOP_JOBS``
 at a time (4 by default). The reference test runs its full 100,000
 crossings. Failing runs listed in ``dv/px/known_failures.tsv`` are reported
 and do not fail the target.
 
-Measured with ``make px-top-test PX_TOP_JOBS=2`` on seeds 1 to 3 against
-the RTL as it stood when this note was written. The runs took 222 seconds
-after the build on a shared machine at a load of about 25, and all 70
+Measured with ``make px-top-test PX_TOP_JOBS=3`` on seeds 1 to 3 against
+the RTL as it stood when this note was written. The runs took 229 seconds
+after the build on a shared machine at a load of about 20, and all 85
 passed.
 
 .. list-table::
