@@ -32,8 +32,9 @@ PART_mutants := mutants
 PART_coverage := coverage
 PART_fi := fi-ci FI_BUILD_JOBS=4
 PART_px := px-lint px-elab px-regs-check -j 2 px-unit px-top-test PX_TOP_JOBS=3
-PART_pxcheck := -j 3 px-formal px-coverage px-fi-ci
-CI_LANES := checks formal unit+coverage top+fi mutants px pxcheck
+PART_pxformal := -j 2 px-formal
+PART_pxcheck := -j 2 px-coverage px-fi-ci
+CI_LANES := checks formal+pxformal unit+coverage top+fi mutants px pxcheck
 TEST_LANES := tables unit top px
 
 define run_lanes

@@ -4,7 +4,9 @@ record
 data
 
 [options]
-timeout 300
+# CI runs seven lanes on eight cores, where a proof of 80 s alone took
+# over 300 s, so each proof gets 900 s of wall clock.
+timeout 900
 pointers: mode prove
 pointers: depth 4
 record: mode prove

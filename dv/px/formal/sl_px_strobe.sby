@@ -1,6 +1,8 @@
 [options]
 mode prove
-timeout 300
+# CI runs seven lanes on eight cores, where a proof of 80 s alone took
+# over 300 s, so each proof gets 900 s of wall clock.
+timeout 900
 
 [engines]
 abc pdr

@@ -3,7 +3,9 @@ count
 free
 
 [options]
-timeout 300
+# CI runs seven lanes on eight cores, where a proof of 80 s alone took
+# over 300 s, so each proof gets 900 s of wall clock.
+timeout 900
 count: mode prove
 count: depth 4
 free: mode bmc
