@@ -1019,3 +1019,104 @@ Every proof passed, and no property fails on the RTL. In the simulation
 (seed 7) the lane wrote 8,753 tracked records and dropped 208 records for a
 full memory, the queue harness handed out 24,941 picked entries and the
 trigger unit popped 48,963 entries, with no assertion failing.
+
+Planted test bugs
+-----------------
+
+The table ``dv/px/mutants/mutants.tsv`` holds 30 deliberate test bugs. Each
+is a one-line change to the RTL that is applied to a copy of the tree and run
+against the unit test named in its row, never switched on in the product.
+The lines were drawn once with ``make px-mutants-draw`` (seed
+``shoreline-px``), which picks 15 lines with ``shuf`` from the control files
+and 15 from the datapath files, and takes each fault from the fixed list of
+operators in ``dv/mutants/draw.py``. The table is only ever extended.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Class
+     - Files
+     - Test
+   * - Control
+     - timing, fast-command decode, slot count, run configuration
+     - ``px-unit-timing``
+   * - Control
+     - slow control, register file, counters
+     - ``px-unit-slow``
+   * - Control
+     - drain lanes and lane control
+     - ``px-unit-lane``
+   * - Control
+     - BX table (the closer)
+     - ``px-unit-table``
+   * - Control
+     - trigger unit, capture, skip runs, trigger queue
+     - ``px-unit-trigger``
+   * - Control
+     - readout sequencer
+     - ``px-unit-readout``
+   * - Datapath
+     - entry encoder and decoder, queue RAM
+     - ``px-unit-trigger``
+   * - Datapath
+     - hit RAM, hit memory, flop array, count array
+     - ``px-unit-lane``
+   * - Datapath
+     - table RAM
+     - ``px-unit-table``
+   * - Datapath
+     - output FIFO, group scan, readout words
+     - ``px-unit-readout``
+   * - Datapath
+     - label history
+     - ``px-unit-timing``
+
+Every file has a unit test, so no row runs ``px-top-test``. A build error or
+a wall-clock time-out is not a kill, and the cycle watchdog of a testbench
+is. ``make px-mutants`` runs every row, hands each survivor that is not
+waived to the Yosys equivalence check of ``dv/mutants/prove.py``, and fails
+on any row that ends neither killed, proved nor waived. Claims that need
+internal signals left unmatched are listed in
+``dv/px/mutants/equivalent.tsv``, and waivers with their reasons in
+``dv/px/mutants/waivers.tsv``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Result
+     - Rows
+   * - Killed by the unit test as drawn
+     - 22 (M05 timed out in the full run and was killed when run alone)
+   * - Killed by a check added for the survivor
+     - 2 (M06, M30)
+   * - Proved equivalent
+     - 3 (M07, M17, M23)
+   * - Waived
+     - 2 (M04, M11)
+   * - Open
+     - 1 (M25)
+
+M06 and M30 raise the TMR mismatch event of the trigger unit and of the
+readout in every counted cycle, which breaks the rule of the Counters
+section that counters 35 and 36 count only cycles with a mismatch. Both
+testbenches only checked that some event was seen. Each now ends with a
+glitch-free phase (``b_tmr_quiet``) in which the event count must not move.
+M07, M17 and M23 are proved equivalent. M07 changes the default of a read
+view that is overwritten at every mapped global address, and the other two
+run a loop one past the last element of a packed array, which only touches
+bits that do not exist. M04 and M11 are equivalent at the ports but
+unproved, and the waivers give the reasons. M25 runs the slot vote of the
+hit memory one copy past the last, and the extra copy is written out of
+range and dropped. Its proof maps the 16 hit macros to flops and was
+stopped in the induction step after 10 minutes, so the row is still open
+and ``make px-mutants`` fails on it.
+
+The full run of ``make px-mutants BUILD=build/px-mutants`` with two rows at
+a time took 3,417 s for the tests, on an 8-core machine that was shared
+with a place-and-route run and other builds. The readout testbench takes up
+to 9 minutes to compile there, and 13 rows use it, so M05 ran into the
+900 s time-out and was run again alone (405 s). The proofs without a macro
+took 42 to 120 s each, and the two that hold macros (M04 and M25) did not
+finish. The rows added or changed after the full run (the two new checks, the
+claim of M07 and the proofs with ``-Wno-error=index-oob``) were run one by
+one with ``--only``, and the target has not been run again end to end.

@@ -15,7 +15,7 @@ def flatten(file_list):
     return result.stdout.split()
 
 
-def prove(row, files, internal, work, timeout):
+def prove(row, files, internal, work, timeout, slang_flags=""):
     ident, _, file_name, line, _, old, new, _ = row
     text = pathlib.Path(file_name).read_text().splitlines(keepends=True)
     matches = [i for i, t in enumerate(text) if t.strip() == old]
@@ -47,7 +47,7 @@ def prove(row, files, internal, work, timeout):
     # proved with a two-cycle induction, as eqy does within each partition.
     def load(sources, name):
         return (
-            f"read_slang {' '.join(sources)} --top {module}\n"
+            f"read_slang {slang_flags}{' '.join(sources)} --top {module}\n"
             f"proc\nflatten\nmemory\nopt -full\nrename {module} {name}\ndesign -stash {name}\n"
         )
 
@@ -81,6 +81,9 @@ def main():
     parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("--only", nargs="*", default=[])
     parser.add_argument("--jobs", type=int, default=3)
+    parser.add_argument("--common", nargs="+", default=["rtl/sl_common.f"], help="file lists of every proof")
+    parser.add_argument("--survivors", type=pathlib.Path, help="survivors from run.py, proved without a claim")
+    parser.add_argument("--slang-flags", default="", help="extra read_slang options, such as -Wno-error=index-oob")
     args = parser.parse_args()
 
     rows = {}
@@ -94,12 +97,19 @@ def main():
         ident, file_list, internal, _ = entry.split("\t", 3)
         if not args.only or ident in args.only:
             selected.append((ident, file_list, internal))
+    if args.survivors:
+        listed = {claim[0] for claim in selected}
+        for ident in args.survivors.read_text().split():
+            if ident not in listed and (not args.only or ident in args.only):
+                selected.append((ident, "-", "-"))
 
     def evaluate(claim):
         ident, file_list, internal = claim
-        files = flatten("rtl/sl_common.f") + flatten(file_list)
+        lists = args.common + ([] if file_list == "-" else [file_list])
+        files = list(dict.fromkeys(f for name in lists for f in flatten(name)))
         names = [] if internal == "-" else internal.split()
-        return ident, prove(rows[ident], files, names, args.work, args.timeout)
+        flags = args.slang_flags + " " if args.slang_flags else ""
+        return ident, prove(rows[ident], files, names, args.work, args.timeout, flags)
 
     # Each proof is one Yosys process, and two of them take minutes.
     failed = 0

@@ -14,6 +14,10 @@ def binary_for(test):
     """Executable that a successful build of the test leaves behind."""
     if test.startswith("unit-"):
         return pathlib.Path("build/unit") / test[len("unit-"):] / "tb"
+    if test.startswith("px-unit-"):
+        return pathlib.Path("build/px/unit") / test[len("px-unit-"):] / "tb"
+    if test == "px-top-test":
+        return pathlib.Path("build/px/top/obj/sl_px_top_test")
     return pathlib.Path("build/top/obj/sl_top_test")
 
 
@@ -65,6 +69,7 @@ def main():
     parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("--only", nargs="*", default=[])
     parser.add_argument("--jobs", type=int, default=4)
+    parser.add_argument("--survivors", type=pathlib.Path, help="hand unwaived survivors on to prove.py")
     args = parser.parse_args()
 
     root = pathlib.Path.cwd()
@@ -94,6 +99,8 @@ def main():
     claim_file = args.table.with_name("equivalent.tsv")
     if claim_file.exists():
         claimed = {entry.split("\t", 1)[0] for entry in claim_file.read_text().splitlines()[1:]}
+    if args.survivors:
+        claimed |= {i for i, r in results if r == "survived" and i not in waived}
     # A claimed survivor only passes once prove.py has shown the equivalence.
     results = [(i, "equivalent-claim" if r == "survived" and i in claimed else r) for i, r in results]
 
@@ -103,6 +110,9 @@ def main():
     bad = [(i, r) for i, r in results
            if r not in accepted_results and not (r == "survived" and i in waived)]
     claims = sum(1 for _, r in results if r == "equivalent-claim")
+    if args.survivors:
+        args.survivors.parent.mkdir(parents=True, exist_ok=True)
+        args.survivors.write_text("".join(f"{i}\n" for i, r in results if r == "equivalent-claim"))
     print(f"mutants: {killed} killed, {claims} claimed equivalent, {accepted} waived, "
           f"{len(bad)} not killed")
     for ident, result in bad:

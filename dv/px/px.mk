@@ -32,7 +32,7 @@ include dv/px/top/top.mk
 include dv/px/murphi/model.mk
 include dv/px/fi/fi.mk
 include dv/px/cov/cov.mk
--include dv/px/mutants/mutants.mk
+include dv/px/mutants/mutants.mk
 include dv/px/formal/formal.mk
 
 .PHONY: px-regs-check

@@ -873,6 +873,15 @@ module tb_sl_px_readout;
     limit = 10'd1023;
     stream_phase(1000, 60, 4, 0, 0, 10);
 
+    // NO TMR EVENT WITHOUT A GLITCH
+    begin : b_tmr_quiet
+      int tmr_before;
+      tmr_before = n_tmr_evt;
+      stream_phase(300, 60, 4, 0, 0, 10);
+      check(n_tmr_evt == tmr_before, $sformatf(
+            "%0d TMR events without a glitch", n_tmr_evt - tmr_before));
+    end
+
     // SUMMARY
     check(n_glitches > 0 && n_tmr_evt > 0, "TMR mismatches were counted");
     check(n_flips > 0 && n_single_evt == n_flips, $sformatf(

@@ -907,6 +907,17 @@ module tb_sl_px_trigger;
     p_bad = 0;
     settle();
 
+    // NO TMR EVENT WITHOUT A GLITCH
+    begin : b_tmr_quiet
+      int tmr_before;
+      tmr_before = n_tmr_evt;
+      p_trigger = 30;
+      run_crossings(300, 0);
+      settle();
+      check(n_tmr_evt == tmr_before, $sformatf(
+            "%0d TMR events without a glitch", n_tmr_evt - tmr_before));
+    end
+
     // SUMMARY
     check(n_run_max > 0, "a run reached 65,535 triggers");
     check(n_lost > 0 && n_skipped > 0 && n_skip_entries > 0, "skip runs and lost triggers");

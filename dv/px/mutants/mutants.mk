@@ -1,0 +1,43 @@
+# PLANTED TEST BUGS
+# The table was drawn once with px-mutants-draw and is only ever extended.
+PX_MUTANT_CONTROL := rtl/px/sl_px_timing.sv rtl/px/timing/sl_px_fcmd_decode.sv \
+	rtl/px/timing/sl_px_slot_count.sv rtl/px/timing/sl_px_run_cfg.sv \
+	rtl/px/sl_px_slow_ctrl.sv rtl/px/slow/sl_px_regfile.sv rtl/px/slow/sl_px_counters.sv \
+	rtl/px/sl_px_hit_in.sv rtl/px/hit/sl_px_hit_lane.sv rtl/px/sl_px_bx_table.sv \
+	rtl/px/sl_px_trigger.sv rtl/px/trigger/sl_px_capture.sv rtl/px/trigger/sl_px_skip_runs.sv \
+	rtl/px/trigger/sl_px_trig_queue.sv rtl/px/readout/sl_px_read_seq.sv
+PX_MUTANT_DATAPATH := rtl/px/trigger/sl_px_entry_enc.sv rtl/px/trigger/sl_px_entry_dec.sv \
+	rtl/px/hit/sl_px_hit_ram.sv rtl/px/sl_px_hit_mem.sv rtl/px/table/sl_px_table_ram.sv \
+	rtl/px/trigger/sl_px_queue_ram.sv rtl/px/readout/sl_px_out_fifo.sv rtl/px/sl_px_readout.sv \
+	rtl/px/readout/sl_px_group_scan.sv rtl/px/timing/sl_px_label_hist.sv \
+	rtl/px/hit/sl_px_flop_array.sv rtl/px/hit/sl_px_hit_count.sv
+PX_MUTANT_TESTS := rtl/px/sl_px_timing.sv=px-unit-timing rtl/px/timing=px-unit-timing \
+	rtl/px/sl_px_slow_ctrl.sv=px-unit-slow rtl/px/slow=px-unit-slow \
+	rtl/px/sl_px_hit_in.sv=px-unit-lane rtl/px/sl_px_hit_mem.sv=px-unit-lane rtl/px/hit=px-unit-lane \
+	rtl/px/sl_px_bx_table.sv=px-unit-table rtl/px/table=px-unit-table \
+	rtl/px/sl_px_trigger.sv=px-unit-trigger rtl/px/trigger=px-unit-trigger \
+	rtl/px/sl_px_readout.sv=px-unit-readout rtl/px/readout=px-unit-readout
+PX_MUTANT_SEED := shoreline-px
+PX_MUTANT_JOBS ?= 2
+PX_MUTANT_WORK := $(BUILD)/px/mutants
+# A proof maps the macros of its module to flops, so one that holds a macro
+# runs for many minutes and gets a longer time-out than the default.
+PX_MUTANT_PROVE_TIMEOUT ?= 2400
+
+.PHONY: px-mutants-draw px-mutants
+
+px-mutants-draw:
+	python3 dv/mutants/draw.py --control $(PX_MUTANT_CONTROL) --datapath $(PX_MUTANT_DATAPATH) \
+		--count 30 --seed $(PX_MUTANT_SEED) --table dv/px/mutants/mutants.tsv --test $(PX_MUTANT_TESTS)
+
+# Every survivor that is not waived goes on to the equivalence check, and
+# the target fails on any row that is neither killed, proved nor waived.
+# A loop bound planted one past the end indexes past a packed array, which
+# slang rejects and Verilator only warns about, so slang is told to warn too.
+px-mutants:
+	@rm -f $(PX_MUTANT_WORK)/survivors.txt
+	python3 dv/mutants/run.py --table dv/px/mutants/mutants.tsv --work $(PX_MUTANT_WORK) \
+		--jobs $(PX_MUTANT_JOBS) --survivors $(PX_MUTANT_WORK)/survivors.txt
+	python3 dv/mutants/prove.py --table dv/px/mutants/mutants.tsv --work $(PX_MUTANT_WORK)/eqy \
+		--common $(PX_F) $(PX_SIM_F) --survivors $(PX_MUTANT_WORK)/survivors.txt \
+		--jobs $(PX_MUTANT_JOBS) --timeout $(PX_MUTANT_PROVE_TIMEOUT) --slang-flags=-Wno-error=index-oob
