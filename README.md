@@ -201,7 +201,7 @@ each one is named with it.
 | Fault injection, CI share | 4,000 flips over two stimuli, 1,000 flips around the power-up release and 1,000 around eleven resets in mid-run, one in every slot cycle, no miss | no miss | `fi-ci` |
 | RTL line and branch coverage | 99.5% of lines, 96.7% of branches, all 20 cover points hit | 90%, every cover point | `coverage` |
 | Planted test bugs | 23 of 30 killed by their tests, 6 proved equivalent, 1 waived with its reason | 30, at most two waived | `mutants` |
-| CI run time | 25.7 minutes on a clean clone with an empty HOME, on an otherwise idle machine (50.3 minutes with layouts running beside it) | under 30 minutes | `.ci/run` |
+| CI run time | 34.2 minutes on a clean clone with an empty HOME with both blocks, while other builds ran beside it (25.7 minutes for the autoencoder alone on an idle machine) | under 30 minutes | `.ci/run` (missed, see known issues) |
 
 The synthesis figures come from the RTL before the release mask, the
 configuration-sized ports and the repair-bank fix, and `make synth` has not
@@ -255,7 +255,7 @@ unit-to-unit path of the budget sums to 1,365 ps of the 2,270 ps period
 | Formal proofs | lane pointers, a record written once at its reserved address, queue order, trigger count, output strobe (unbounded); lane data and free pointer (bounded at 40 cycles) | pass | `px-formal` |
 | Fault injection | 20,000 flips over the reference load and a trigger-heavy load with skip runs and RESYNC, no miss; 2,000 in CI, no miss | no miss | `px-fi-full`, `px-fi-ci` |
 | RTL line and branch coverage | 97.6% of lines and 97.6% of branches | 90%, every cover point | `px-coverage` |
-| Planted test bugs | 30 rows drawn, not yet run to the end (see known issues) | 30, at most two waived | `px-mutants` |
+| Planted test bugs | 30 rows: 24 killed by their unit tests, 3 proved equivalent, 2 waived with their reasons, 1 open (M25) | 30, at most two waived | `px-mutants` (missed, see known issues) |
 | Worst setup slack, ASAP7 slow corner, synthesized netlist | +1,223 ps at 3,125 ps (the readout's first read from the trigger queue's head) | positive | `px-synth` |
 | Worst hold slack, same netlist | -18.9 ps, only at the two I2C synchronizer flops fed straight from input pins | positive | `px-synth` |
 | Area after synthesis | 26,235 µm² with the 19 memory macros, 123,041 cells | | `px-synth` |
@@ -343,6 +343,11 @@ by reasoning, or a part not yet built.
   counts of counter 8.
 - The proof, mutant and fault-injection time-outs are wall-clock, so a
   heavily loaded machine can fail CI on a time-out.
+- The last full `.ci/run` (34.2 minutes) passed every part but the PX
+  checks, where two PX proofs ran past their 300 s wall-clock time-out under
+  the load of seven lanes. The proofs then moved behind the autoencoder's
+  and got 900 s each, and that part passed when run again alone. A full
+  `.ci/run` has not run since.
 - CI meets its half-hour aim only on an otherwise idle machine. The lanes
   ask for about 22 threads on 8 cores, and with layouts running at the
   lowest priority beside it a full `.ci/run` took 50.3 minutes.
@@ -354,12 +359,13 @@ by reasoning, or a part not yet built.
   synthesized netlist meets setup with ideal clocks and no wires. Its two
   hold violations are the I2C synchronizer flops, which take input pins
   with a zero minimum input delay, as in the autoencoder.
-- The 30 planted test bugs were drawn once (`px-mutants-draw`), but their
-  run did not finish within the session on the loaded machine: of the first
-  21 rows, 15 were killed, M05 timed out and M04, M06, M07, M11 and M17
-  survived, with the equivalence proofs of the survivors not yet done. The
-  run takes over 40 minutes under load, so `px-mutants` is not yet part of
-  CI.
+- `px-mutants` fails on one row. M25 (a loop bound of the hit memory's slot
+  vote) survives its test and is believed equivalent, but its proof
+  flattens the 16 hit-memory macros into flops and had not closed after 10
+  minutes, and both waivers are used (M04, M11). Black-boxing the macros in
+  the proof would likely settle M25 and M04. The test phase took 57 minutes
+  on the loaded machine and the final form of the target has not run end
+  to end, so `px-mutants` is not part of CI.
 - A flip in the capture's datapath count of records to read (`load_q`) can
   make one event read far too many records and delay up to 53 later events,
   and in two of 20,000 flips it also moved `out_strobe`, `busy` or `ts`
