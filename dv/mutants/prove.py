@@ -15,7 +15,7 @@ def flatten(file_list):
     return result.stdout.split()
 
 
-def prove(row, files, internal, work, timeout, slang_flags=""):
+def prove(row, files, internal, work, timeout, slang_flags="", cut=()):
     ident, _, file_name, line, _, old, new, _ = row
     text = pathlib.Path(file_name).read_text().splitlines(keepends=True)
     matches = [i for i, t in enumerate(text) if t.strip() == old]
@@ -43,12 +43,19 @@ def prove(row, files, internal, work, timeout, slang_flags=""):
         names.write_text("\n".join(internal) + "\n")
         blacklist = f"-blacklist {names}"
 
+    # A cut macro becomes ports of the module, its outputs shared inputs of
+    # gold and gate and its inputs outputs that must agree. This holds for any
+    # macro contents and keeps the macro arrays out of the induction.
+    boxes = "".join(f"--blackboxed-module {name} " for name in cut)
+    evert = f"expose -evert {' '.join(f't:{name}' for name in cut)}\n" if cut else ""
+
     # Gold and gate are elaborated alike, then matched signal by signal and
     # proved with a two-cycle induction, as eqy does within each partition.
     def load(sources, name):
         return (
-            f"read_slang {slang_flags}{' '.join(sources)} --top {module}\n"
-            f"proc\nflatten\nmemory\nopt -full\nrename {module} {name}\ndesign -stash {name}\n"
+            f"read_slang {slang_flags}{boxes}{' '.join(sources)} --top {module}\n"
+            f"proc\nflatten\n{evert}"
+            f"memory\nopt -full\nrename {module} {name}\ndesign -stash {name}\n"
         )
 
     script = (
@@ -84,6 +91,7 @@ def main():
     parser.add_argument("--common", nargs="+", default=["rtl/sl_common.f"], help="file lists of every proof")
     parser.add_argument("--survivors", type=pathlib.Path, help="survivors from run.py, proved without a claim")
     parser.add_argument("--slang-flags", default="", help="extra read_slang options, such as -Wno-error=index-oob")
+    parser.add_argument("--cut", nargs="*", default=[], help="memory macros replaced by cut points")
     args = parser.parse_args()
 
     rows = {}
@@ -109,7 +117,7 @@ def main():
         files = list(dict.fromkeys(f for name in lists for f in flatten(name)))
         names = [] if internal == "-" else internal.split()
         flags = args.slang_flags + " " if args.slang_flags else ""
-        return ident, prove(rows[ident], files, names, args.work, args.timeout, flags)
+        return ident, prove(rows[ident], files, names, args.work, args.timeout, flags, args.cut)
 
     # Each proof is one Yosys process, and two of them take minutes.
     failed = 0

@@ -20,9 +20,8 @@ PX_MUTANT_TESTS := rtl/px/sl_px_timing.sv=px-unit-timing rtl/px/timing=px-unit-t
 PX_MUTANT_SEED := shoreline-px
 PX_MUTANT_JOBS ?= 2
 PX_MUTANT_WORK := $(BUILD)/px/mutants
-# A proof maps the macros of its module to flops, so one that holds a macro
-# runs for many minutes and gets a longer time-out than the default.
-PX_MUTANT_PROVE_TIMEOUT ?= 2400
+# The proofs cut the memory macros, so none holds a macro array.
+PX_MUTANT_MACROS := fakeram7_256x32 fakeram_256x128 fakeram7_64x256
 
 .PHONY: px-mutants-draw px-mutants
 
@@ -40,4 +39,4 @@ px-mutants:
 		--jobs $(PX_MUTANT_JOBS) --survivors $(PX_MUTANT_WORK)/survivors.txt
 	python3 dv/mutants/prove.py --table dv/px/mutants/mutants.tsv --work $(PX_MUTANT_WORK)/eqy \
 		--common $(PX_F) $(PX_SIM_F) --survivors $(PX_MUTANT_WORK)/survivors.txt \
-		--jobs $(PX_MUTANT_JOBS) --timeout $(PX_MUTANT_PROVE_TIMEOUT) --slang-flags=-Wno-error=index-oob
+		--jobs $(PX_MUTANT_JOBS) --slang-flags=-Wno-error=index-oob --cut $(PX_MUTANT_MACROS)
