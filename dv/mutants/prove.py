@@ -15,7 +15,7 @@ def flatten(file_list):
     return result.stdout.split()
 
 
-def prove(row, files, internal, work, timeout, slang_flags="", cut=()):
+def prove(row, files, internal, work, timeout, slang_flags="", cut=(), top=None):
     ident, _, file_name, line, _, old, new, _ = row
     text = pathlib.Path(file_name).read_text().splitlines(keepends=True)
     matches = [i for i, t in enumerate(text) if t.strip() == old]
@@ -24,7 +24,7 @@ def prove(row, files, internal, work, timeout, slang_flags="", cut=()):
         if len(matches) != 1:
             return "line-gone"
         index = matches[0]
-    module = re.search(r"^module\s+(\w+)", "".join(text), re.M).group(1)
+    module = top or re.search(r"^module\s+(\w+)", "".join(text), re.M).group(1)
     indent = text[index][: len(text[index]) - len(text[index].lstrip())]
     text[index] = indent + new + "\n"
 
@@ -36,11 +36,24 @@ def prove(row, files, internal, work, timeout, slang_flags="", cut=()):
     gate = [str(gate_file.resolve()) if f == file_name else p for f, p in zip(files, gold)]
 
     # Internal signals that the bug changes on purpose are left unmatched, so
-    # only the ports and the remaining state must agree.
+    # only the ports and the remaining state must agree. A name with a bit
+    # range (seq_q[19:18]) is split into single bits and only those bits are
+    # left unmatched, because the rest of the wire is needed for the induction.
     blacklist = ""
+    split = ""
     if internal:
+        unmatched = []
+        for name in internal:
+            bits = re.fullmatch(r"(.+)\[(\d+):(\d+)\]", name)
+            if not bits:
+                unmatched.append(name)
+                continue
+            wire, high, low = bits.group(1), int(bits.group(2)), int(bits.group(3))
+            escaped = wire.replace("[", "\\[").replace("]", "\\]")
+            split += f"splitnets w:{escaped}\n"
+            unmatched += [f"{wire}[{i}]" for i in range(low, high + 1)]
         names = folder / "internal.txt"
-        names.write_text("\n".join(internal) + "\n")
+        names.write_text("\n".join(unmatched) + "\n")
         blacklist = f"-blacklist {names}"
 
     # A cut macro becomes ports of the module, its outputs shared inputs of
@@ -55,7 +68,7 @@ def prove(row, files, internal, work, timeout, slang_flags="", cut=()):
         return (
             f"read_slang {slang_flags}{boxes}{' '.join(sources)} --top {module}\n"
             f"proc\nflatten\n{evert}"
-            f"memory\nopt -full\nrename {module} {name}\ndesign -stash {name}\n"
+            f"memory\nopt -full\n{split}rename {module} {name}\ndesign -stash {name}\n"
         )
 
     script = (
@@ -99,25 +112,30 @@ def main():
     for entry in lines[1:]:
         row = entry.split("\t")
         rows[row[0]] = row
-    claims = args.table.with_name("equivalent.tsv")
+    # A claim may name the top module of its proof, a harness from its own
+    # file list, in an optional top column.
+    claims = args.table.with_name("equivalent.tsv").read_text().splitlines()
+    columns = claims[0].split("\t")
     selected = []
-    for entry in claims.read_text().splitlines()[1:]:
-        ident, file_list, internal, _ = entry.split("\t", 3)
-        if not args.only or ident in args.only:
-            selected.append((ident, file_list, internal))
+    for entry in claims[1:]:
+        fields = dict(zip(columns, entry.split("\t", len(columns) - 1)))
+        claim = (fields["id"], fields["files"], fields["internal"], fields.get("top", "-"))
+        if not args.only or claim[0] in args.only:
+            selected.append(claim)
     if args.survivors:
         listed = {claim[0] for claim in selected}
         for ident in args.survivors.read_text().split():
             if ident not in listed and (not args.only or ident in args.only):
-                selected.append((ident, "-", "-"))
+                selected.append((ident, "-", "-", "-"))
 
     def evaluate(claim):
-        ident, file_list, internal = claim
+        ident, file_list, internal, top = claim
         lists = args.common + ([] if file_list == "-" else [file_list])
         files = list(dict.fromkeys(f for name in lists for f in flatten(name)))
         names = [] if internal == "-" else internal.split()
         flags = args.slang_flags + " " if args.slang_flags else ""
-        return ident, prove(rows[ident], files, names, args.work, args.timeout, flags, args.cut)
+        harness = None if top == "-" else top
+        return ident, prove(rows[ident], files, names, args.work, args.timeout, flags, args.cut, harness)
 
     # Each proof is one Yosys process, and two of them take minutes.
     failed = 0
