@@ -305,6 +305,21 @@ double-error flag, because it may hold anything. A double error in the
 table row of crossing ``t - 1`` or of any crossing of the window gives an event without hits, with ``MEM_ERROR`` set and, if the
 row of ``t`` is among them, BX label 4,095.
 
+A double error in the count entry of crossing ``b`` in a group, or in the
+held closing count of ``b``, cannot be corrected. The block then takes the
+count of ``b`` in that group as zero and marks ``b`` lost in that group.
+The rows from ``b`` on then place the group's records wrongly, and the
+memory keeps up to the lost count of records more than it needs, so it
+can fill earlier. Every event of a trigger decoded before the next RESYNC whose
+window ends at or after ``b`` (``t + W - 1`` at or after ``b``) is sent
+without hits and with ``MEM_ERROR`` set. Its BX label and ``HITS_LOST``
+come from the rows as for any other event, and a skipped trigger still
+gives its ``SKIPPED`` event. Events whose window ends before
+``b`` are not affected, and neither are events of triggers decoded after
+the RESYNC. The error takes effect at the closing of ``b``, which also sets
+``ERROR.RESYNC_NEEDED``. If a RESYNC comes before that closing, the entry
+is discarded with the others and has no effect.
+
 The rule ``L >= D + W + 3`` guarantees that every crossing of the window
 has been closed when the event is captured. At ``L = D + W + 3``, a record
 of crossing ``t + W - 1`` accepted in cycle 7 of crossing ``t + W - 1 + D``
@@ -518,8 +533,9 @@ write, applied at RESYNC). Multi-byte values are little-endian.
      - ``ERROR``
      - RO
      - 0x00
-     - sticky, cleared by ``CONTROL.CLEAR_ERRORS``: [0]
-       ``CONFIG_REFUSED``, [1] ``SKIP_OVERFLOW``, [7] ``UNMAPPED``
+     - sticky, cleared by ``CONTROL.CLEAR_ERRORS`` only: [0]
+       ``CONFIG_REFUSED``, [1] ``SKIP_OVERFLOW``, [2] ``RESYNC_NEEDED``,
+       [7] ``UNMAPPED``
    * - 0x0010, 0x0011
      - ``LATENCY``
      - SH
@@ -676,8 +692,12 @@ Errors
        counted as a single error (28), or dropped as a double error (29,
        ``MEM_ERROR``). The event keeps a correct hit count and CRC over the
        words sent, and no other event is affected.
-   * - Double error in a count entry
-     - Counted (31). The count of that crossing may be wrong.
+   * - Double error in the count entry or the held closing count of
+       crossing ``b``
+     - Counted (31) at each read of the entry. The count is taken as zero
+       and ``b`` is marked lost in that group. Until the next RESYNC every
+       event whose window ends at or after ``b`` is sent without hits and
+       with ``MEM_ERROR``. ``RESYNC_NEEDED`` is set.
    * - Single error in a count array, BX table row, label history, queue
        entry or output FIFO word
      - Corrected and counted (30). A queue entry may be read, and its
@@ -742,7 +762,13 @@ Meeting requests
 Upsets
 ------
 
-A single flipped flop in triplicated or ECC-protected state never loses,
-duplicates, reorders or corrupts an event or a hit, and never moves
-``out_strobe``, ``ts`` or ``busy``. A flip in a datapath flop spoils at most
-one event. The counters above report the corrections.
+These rules hold for a single flip of any flop of the block:
+
+- No flip moves ``out_strobe`` or ``ts``, and none sets an ``ERROR`` bit.
+- A flip in triplicated or ECC-protected state changes no event. No event
+  or hit is lost, duplicated, reordered, corrupted or delayed, and
+  ``busy`` does not move.
+- A flip in a datapath flop spoils at most one event, and delays or skips
+  no other event.
+
+The counters above report the corrections.
