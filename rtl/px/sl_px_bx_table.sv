@@ -15,7 +15,7 @@ module sl_px_bx_table
     /* verilator lint_on SYNCASYNCNET */
     input  sl_px_tick_t  [    2:0] tick_i,
     /* verilator lint_off UNUSEDSIGNAL */
-    input  sl_px_rcfg_t  [    2:0] rcfg_i,       // checked against the closing row only
+    input  sl_px_rcfg_t  [    2:0] rcfg_i,        // checked against the closing row only
     /* verilator lint_on UNUSEDSIGNAL */
     input  sl_px_cmd_t   [    2:0] cmd_i,
     input  sl_px_close_t [    2:0] close_i,
@@ -23,6 +23,7 @@ module sl_px_bx_table
     input  counts_t                counts_i,
     input  row_req_t               row_req_i,
     output row_rsp_t               row_rsp_o,
+    output logic                   lost_count_o,  // a count was lost to a double error, voted
     output sl_px_evt_t             evt_o
 );
 
@@ -34,6 +35,8 @@ module sl_px_bx_table
 
   typedef struct packed {
     logic [NumGroups-1:0][PtrW-1:0] closing;
+    logic                           suspect;       // a count was lost since the start
+    logic                           lost_count;    // one was lost in the previous cycle
     logic                           read;          // row request in the macro
     logic                           read_bank;
     logic                           read_written;
@@ -91,10 +94,13 @@ module sl_px_bx_table
   // CLOSER AND READ PIPELINE
   for (genvar k = 0; k < 3; k++) begin : g_copy
     logic advance;
+    logic counts_used;
     logic [TsW-1:0] age;
     table_t next;
 
     assign advance = tick_i[k].running && tick_i[k].cyc == CycCloseValid && close_i[k].valid;
+    assign counts_used = tick_i[k].running && close_i[k].valid &&
+        tick_i[k].cyc >= CycCloseValid && tick_i[k].cyc <= CycTableWrite;
 
     // A row is written at the closing of its crossing, so among the rows
     // the trigger unit asks for, those at or after the start are written.
@@ -109,6 +115,16 @@ module sl_px_bx_table
           next.closing[g] = table_q.closing[g] + PtrW'(counts_i.count[g]);
         end
       end
+      // LOST COUNTS
+      // The lanes give a count lost to a double error as zero, so from then
+      // on every row is marked and no event trusts its range.
+      next.lost_count = counts_used && (|counts_i.bad);
+      if (cmd_i[k].resync) begin
+        next.suspect = 1'b0;
+      end else if (next.lost_count) begin
+        next.suspect = 1'b1;
+      end
+
       next.read = read;
       next.read_bank = row_req_i.row[TsW-1];
       next.read_written = SinceW'(age) <= tick_i[k].since;
@@ -134,7 +150,12 @@ module sl_px_bx_table
   /* verilator lint_on PINCONNECTEMPTY */
 
   // ROW STORAGE
-  assign wrow = '{ends: table_q.closing, lost: counts_i.lost, bx: close_bx_i};
+  assign wrow = '{
+          ends: table_q.closing,
+          lost: counts_i.lost,
+          bx: close_bx_i,
+          suspect: table_q.suspect || (|counts_i.bad)
+      };
 
   sl_secded_enc #(
       .DATA_W(RowDataW)
@@ -207,6 +228,7 @@ module sl_px_bx_table
   end
 
   assign evt_o = evt_q;
+  assign lost_count_o = table_q.lost_count;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -231,7 +253,14 @@ module sl_px_bx_table
   a_close_row :
   assert property (@(posedge clk_i) disable iff (rst_ni != 3'b111)
     running && close.valid |-> close.row == tick_i[0].seq - TsW'(rcfg_i[0].drain) - 1'b1);
+  a_suspect_until_resync :
+  assert property (@(posedge clk_i) disable iff (rst_ni != 3'b111)
+    table_q.suspect && !cmd_i[0].resync |=> table_q.suspect);
   for (genvar g = 0; g < NumGroups; g++) begin : g_assert
+    a_lost_count_zero :
+    assert property (@(posedge clk_i) disable iff (rst_ni != 3'b111)
+      running && close.valid && cyc >= CycCloseValid && cyc <= CycTableWrite && counts_i.bad[g]
+      |-> counts_i.count[g] == '0 && counts_i.lost[g]);
     a_closing_forward :
     assert property (@(posedge clk_i) disable iff (rst_ni != 3'b111)
       !cmd_i[0].resync |=> table_q.closing[g] - $past(

@@ -70,6 +70,7 @@ module sl_px_hit_in
         .hit_ready_o(hit_ready_o[g]),
         .count_o    (counts_o.count[g]),
         .lost_o     (counts_o.lost[g]),
+        .bad_o      (counts_o.bad[g]),
         .mem_wr_o   (mem_wr_o[g]),
         .held_o     (held[g]),
         .late_o     (late[g]),

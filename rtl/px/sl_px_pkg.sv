@@ -134,6 +134,7 @@ package sl_px_pkg;
   typedef struct packed {
     logic [NumGroups-1:0][CountW-1:0] count;
     logic [NumGroups-1:0]             lost;
+    logic [NumGroups-1:0]             bad;    // count lost to a double error
   } sl_px_counts_t;
 
   // TRIGGER (timing to trigger unit, cycle 0 of the crossing after the decode)
@@ -145,12 +146,13 @@ package sl_px_pkg;
 
   // BX TABLE ROW
   typedef struct packed {
-    logic [NumGroups-1:0][PtrW-1:0] ends;  // after the last record with ts up to the row
+    logic [NumGroups-1:0][PtrW-1:0] ends;     // after the last record with ts up to the row
     logic [NumGroups-1:0]           lost;
     logic [BxW-1:0]                 bx;
+    logic                           suspect;  // closed after a lost count, until RESYNC
   } sl_px_row_t;
 
-  localparam int unsigned RowDataW = $bits(sl_px_row_t);  // 100
+  localparam int unsigned RowDataW = $bits(sl_px_row_t);  // 101
 
   // TABLE READ PORT (trigger unit to table)
   typedef struct packed {

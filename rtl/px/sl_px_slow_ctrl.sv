@@ -26,6 +26,8 @@ module sl_px_slow_ctrl
     input  logic        [  EventW-1:0] event_count_i,
     input  sl_px_rcfg_t [         2:0] rcfg_i,
     input  logic                       cfg_refused_i,
+    input  logic                       skip_lost_i,        // voted, for ERROR.SKIP_OVERFLOW
+    input  logic                       lost_count_i,       // voted, for ERROR.RESYNC_NEEDED
     output logic                       sda_oe_o,
     output sl_px_rcfg_t                rcfg_shadow_o,
     output sl_px_evt_t                 evt_o
@@ -132,7 +134,8 @@ module sl_px_slow_ctrl
       .event_count_i   (event_count_i),
       .rcfg_i          (rcfg_i),
       .cfg_refused_i   (cfg_refused_i),
-      .skip_lost_i     (evt_i[EvSkipLost]),
+      .skip_lost_i     (skip_lost_i),
+      .lost_count_i    (lost_count_i),
       .count_i         (count),
       .clear_counters_o(clear_counters),
       .rcfg_shadow_o   (rcfg_shadow_o),

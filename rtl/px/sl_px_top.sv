@@ -69,6 +69,8 @@ module sl_px_top
   logic [LevelW-1:0] queue_level;
   logic [CounterW-1:0] discard_hits;
   logic [CounterW-1:0] discard_entries;
+  logic skip_lost;
+  logic lost_count;
 
   // COUNTER EVENTS
   sl_px_evt_t evt_timing;
@@ -147,18 +149,19 @@ module sl_px_top
   sl_px_bx_table #(
       .CFG(CFG)
   ) u_bx_table (
-      .clk_i      (clk),
-      .rst_ni     (rst_sync_n),
-      .rst_vote_ni(rst_vote_n),
-      .tick_i     (tick),
-      .rcfg_i     (rcfg),
-      .cmd_i      (cmd),
-      .close_i    (close),
-      .close_bx_i (close_bx),
-      .counts_i   (counts),
-      .row_req_i  (row_req),
-      .row_rsp_o  (row_rsp),
-      .evt_o      (evt_table)
+      .clk_i       (clk),
+      .rst_ni      (rst_sync_n),
+      .rst_vote_ni (rst_vote_n),
+      .tick_i      (tick),
+      .rcfg_i      (rcfg),
+      .cmd_i       (cmd),
+      .close_i     (close),
+      .close_bx_i  (close_bx),
+      .counts_i    (counts),
+      .row_req_i   (row_req),
+      .row_rsp_o   (row_rsp),
+      .lost_count_o(lost_count),
+      .evt_o       (evt_table)
   );
 
   // TRIGGER CAPTURE AND QUEUE
@@ -182,6 +185,7 @@ module sl_px_top
       .busy_o      (busy),
       .level_o     (queue_level),
       .discard_o   (discard_entries),
+      .skip_lost_o (skip_lost),
       .evt_o       (evt_trigger)
   );
 
@@ -227,6 +231,8 @@ module sl_px_top
       .event_count_i    (event_count),
       .rcfg_i           (rcfg),
       .cfg_refused_i    (cfg_refused),
+      .skip_lost_i      (skip_lost),
+      .lost_count_i     (lost_count),
       .sda_oe_o         (sda_oe),
       .rcfg_shadow_o    (rcfg_shadow),
       .evt_o            (evt_slow)

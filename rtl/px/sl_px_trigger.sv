@@ -28,6 +28,7 @@ module sl_px_trigger
     output logic busy_o,
     output logic [LevelW-1:0] level_o,
     output logic [CounterW-1:0] discard_o,  // added to counter 44
+    output logic skip_lost_o,  // a trigger was lost, from voted state
     output sl_px_evt_t evt_o
 );
 
@@ -279,20 +280,19 @@ module sl_px_trigger
       .row_rsp_t(row_rsp_t),
       .event_t  (event_t)
   ) u_capture (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .rst_vote_ni(rst_vote_ni),
-      .tick_i     (tick_i),
-      .rcfg_i     (rcfg_i),
-      .clear_i    (clear),
-      .take_i     (take),
-      .trig_i     (trig_i),
-      .row_req_o  (row_req_o),
-      .row_rsp_i  (row_rsp_i),
-      .idle_o     (idle),
-      .active_o   (capture),
-      .entry_o    (captured),
-      .mismatch_o (capture_mismatch)
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .tick_i    (tick_i),
+      .rcfg_i    (rcfg_i),
+      .clear_i   (clear),
+      .take_i    (take),
+      .trig_i    (trig_i),
+      .row_req_o (row_req_o),
+      .row_rsp_i (row_rsp_i),
+      .idle_o    (idle),
+      .active_o  (capture),
+      .entry_o   (captured),
+      .mismatch_o(capture_mismatch)
   );
 
   // QUEUE
@@ -384,6 +384,10 @@ module sl_px_trigger
   end
 
   assign evt_o = evt_q;
+
+  // A sticky error bit must not follow the single-copy event register, so
+  // the lost trigger is also given straight from the voted step.
+  assign skip_lost_o = voted.skip && lost;
 
   // ASSERTIONS
 `ifndef SYNTHESIS

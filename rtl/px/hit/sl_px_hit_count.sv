@@ -14,6 +14,7 @@ module sl_px_hit_count
     input logic [SlotAw-1:0] clear_slot_i,
     output logic [CountW-1:0] count_o,  // entry of the last close, from the hold register
     output logic lost_o,
+    output logic bad_o,  // the held entry has a double error
     output logic update_single_o,
     output logic update_double_o,
     output logic hold_single_o,
@@ -28,6 +29,7 @@ module sl_px_hit_count
   localparam int unsigned EntryW = $bits(entry_t);
   localparam int unsigned CodeW = EntryW + sl_prim_pkg::sl_ecc_bits(EntryW);
   localparam logic [CodeW-1:0] ZeroCode = '0;  // the codeword of a zero entry is zero
+  localparam logic [CodeW-1:0] Poison = CodeW'(3);  // two flipped bits read as a double error
 
   logic [1:0] we;
   logic [1:0][SlotAw-1:0] waddr;
@@ -85,7 +87,9 @@ module sl_px_hit_count
   assign raddr[0] = update_slot_i;
   assign we[0]    = update_i;
   assign waddr[0] = update_slot_i;
-  assign wdata[0] = new_code;
+  // An entry read with a double error is written back poisoned rather than
+  // with a count built on garbage, so its closing still sees the error.
+  assign wdata[0] = update_double_o ? new_code ^ Poison : new_code;
 
   // CLOSE AND CLEAR
   assign raddr[1] = close_slot_i;
@@ -110,8 +114,11 @@ module sl_px_hit_count
       .double_o(hold_double_o)
   );
 
-  assign count_o = hold_entry.count;
-  assign lost_o  = hold_entry.lost;
+  // A count lost to a double error is given as zero and marked lost, so the
+  // closing pointer can only lag the records and never frees one still needed.
+  assign count_o = hold_double_o ? '0 : hold_entry.count;
+  assign lost_o  = hold_entry.lost || hold_double_o;
+  assign bad_o   = hold_double_o;
 
   // ASSERTIONS
 `ifndef SYNTHESIS

@@ -6,30 +6,31 @@ module sl_px_hit_lane
     parameter int unsigned GROUP = 0,
     parameter type mem_wr_t = sl_px_mem_wr_t
 ) (
-    input  logic                                clk_i,
+    input logic clk_i,
     // The assertions are disabled on the same resets.
     /* verilator lint_off SYNCASYNCNET */
-    input  logic         [       2:0]           rst_ni,
-    input  logic                                rst_vote_ni,
+    input logic [2:0] rst_ni,
+    input logic rst_vote_ni,
     /* verilator lint_on SYNCASYNCNET */
-    input  sl_px_tick_t  [       2:0]           tick_i,
-    input  sl_px_rcfg_t  [       2:0]           rcfg_i,
-    input  sl_px_cmd_t   [       2:0]           cmd_i,
-    input  sl_px_close_t [       2:0]           close_i,
-    input  logic         [       2:0][PtrW-1:0] free_i,
-    input  logic                                hit_valid_i,
-    input  logic         [  HitW-1:0]           hit_data_i,
-    output logic                                hit_ready_o,
-    output logic         [CountW-1:0]           count_o,
-    output logic                                lost_o,
-    output mem_wr_t                             mem_wr_o,
-    output logic         [  PtrW-1:0]           held_o,       // records a RESYNC would discard
-    output logic                                late_o,
-    output logic                                order_o,
-    output logic                                full_o,
-    output logic                                single_o,
-    output logic                                double_o,
-    output logic                                mismatch_o
+    input sl_px_tick_t [2:0] tick_i,
+    input sl_px_rcfg_t [2:0] rcfg_i,
+    input sl_px_cmd_t [2:0] cmd_i,
+    input sl_px_close_t [2:0] close_i,
+    input logic [2:0][PtrW-1:0] free_i,
+    input logic hit_valid_i,
+    input logic [HitW-1:0] hit_data_i,
+    output logic hit_ready_o,
+    output logic [CountW-1:0] count_o,
+    output logic lost_o,
+    output logic bad_o,  // the count was lost to a double error
+    output mem_wr_t mem_wr_o,
+    output logic [PtrW-1:0] held_o,  // records a RESYNC would discard
+    output logic late_o,
+    output logic order_o,
+    output logic full_o,
+    output logic single_o,
+    output logic double_o,
+    output logic mismatch_o
 );
 
   localparam int unsigned FifoDepth = CFG.in_fifo_depth;
@@ -402,6 +403,7 @@ module sl_px_hit_lane
       .clear_slot_i   (clear_slot),
       .count_o        (count_o),
       .lost_o         (lost_o),
+      .bad_o          (bad_o),
       .update_single_o(update_single),
       .update_double_o(update_double),
       .hold_single_o  (hold_single),

@@ -19,6 +19,7 @@ module sl_px_regfile
     input  sl_px_rcfg_t [            2:0]               rcfg_i,
     input  logic                                        cfg_refused_i,
     input  logic                                        skip_lost_i,
+    input  logic                                        lost_count_i,
     input  logic        [NumCounters-1:0][CounterW-1:0] count_i,
     output logic                                        clear_counters_o,
     output sl_px_rcfg_t                                 rcfg_shadow_o,
@@ -58,6 +59,7 @@ module sl_px_regfile
 
   localparam int unsigned ErrConfigRefused = 0;
   localparam int unsigned ErrSkipOverflow = 1;
+  localparam int unsigned ErrResyncNeeded = 2;
   localparam int unsigned ErrUnmapped = 7;
 
   typedef enum logic [1:0] {
@@ -205,6 +207,7 @@ module sl_px_regfile
     error_set = '0;
     error_set[ErrConfigRefused] = cfg_refused_i;
     error_set[ErrSkipOverflow] = skip_lost_i;
+    error_set[ErrResyncNeeded] = lost_count_i;
     error_set[ErrUnmapped] = rd_unmapped || wr_unmapped;
     error_d = error_q;
     if (control_we && req_i.wdata[CtrlClearErrors]) begin

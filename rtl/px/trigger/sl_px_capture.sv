@@ -11,18 +11,17 @@ module sl_px_capture
     // The assertions are disabled on the same resets.
     /* verilator lint_off SYNCASYNCNET */
     input  logic        [          2:0]           rst_ni,
-    input  logic                                  rst_vote_ni,
     /* verilator lint_on SYNCASYNCNET */
     input  sl_px_tick_t [          2:0]           tick_i,
     input  sl_px_rcfg_t [          2:0]           rcfg_i,
-    input  logic        [          2:0]           clear_i,      // RESYNC
-    input  logic        [          2:0]           take_i,       // cycle 0: the trigger is captured
+    input  logic        [          2:0]           clear_i,    // RESYNC
+    input  logic        [          2:0]           take_i,     // cycle 0: the trigger is captured
     input  sl_px_trig_t [          2:0]           trig_i,
     output row_req_t                              row_req_o,
     input  row_rsp_t                              row_rsp_i,
-    output logic        [NumGroups-1:0][PtrW-1:0] idle_o,       // free value of an empty queue
-    output logic                                  active_o,     // a capture runs in this crossing
-    output event_t                                entry_o,      // complete in the last cycle
+    output logic        [NumGroups-1:0][PtrW-1:0] idle_o,     // free value of an empty queue
+    output logic                                  active_o,   // a capture runs in this crossing
+    output event_t                                entry_o,    // complete in the last cycle
     output logic                                  mismatch_o
 );
 
@@ -31,10 +30,23 @@ module sl_px_capture
   localparam logic [CycleW-1:0] CycIdleRsp = CycleW'(TableReadLatency);
   localparam logic [CycleW-1:0] CycWindowRsp = CycleW'(TableReadLatency + 1);
 
+  // The ranges and flags of the entry decide how many records an event
+  // reads, so they are kept with the capture state until the queue encodes
+  // them.
+  typedef struct packed {
+    logic [EventW-1:0]              number;
+    logic                           no_data;
+    logic [BxW-1:0]                 bx;
+    logic                           lost;
+    logic                           mem_error;
+    logic [NumGroups-1:0][PtrW-1:0] stop;
+  } load_t;
+
   typedef struct packed {
     logic                           active;
     logic [TsW-1:0]                 base;    // t
     logic [NumGroups-1:0][PtrW-1:0] idle;
+    load_t                          load;
   } cap_t;
 
   typedef struct packed {
@@ -45,22 +57,20 @@ module sl_px_capture
     sl_px_trig_t trig;
   } cin_t;
 
-  // Payload of the entry, kept in one copy
-  typedef struct packed {
-    logic [EventW-1:0]              number;
-    logic                           no_data;
-    logic [BxW-1:0]                 bx;
-    logic                           lost;
-    logic                           mem_error;
-    logic [NumGroups-1:0][PtrW-1:0] stop;
-  } load_t;
-
-  // The window, the trigger's number and its valid bit reach the copies as take.
+  // The trigger's valid bit reaches the copies as take.
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic cap_t cap_step(input cap_t q, input cin_t in, input row_rsp_t rsp);
     /* verilator lint_on UNUSEDSIGNAL */
     cap_t d;
+    logic [CycleW-1:0] index;
+    logic window_rsp;
+    logic clean;
     d = q;
+    index = in.tick.cyc - CycWindowRsp;
+    window_rsp = in.tick.running && q.active && rsp.valid && in.tick.cyc >= CycWindowRsp &&
+        index < CycleW'(in.rcfg.window);
+    clean = rsp.written && !rsp.double_err;
+
     if (in.clear) begin
       d.active = 1'b0;
       d.idle   = '0;
@@ -81,6 +91,33 @@ module sl_px_capture
         d.active = 1'b0;
       end
     end
+
+    // ENTRY LOAD
+    if (in.tick.running && in.tick.cyc == '0 && in.take) begin
+      d.load.number = in.trig.number;
+      // The window began before the start when since(k) < L, with k the
+      // previous crossing.
+      d.load.no_data = in.tick.since <= SinceW'(in.rcfg.latency);
+      d.load.bx = SkipBx;
+      d.load.lost = 1'b0;
+      d.load.mem_error = 1'b0;
+      d.load.stop = '0;
+    end
+    // A row closed after a lost count places the records wrongly, so the
+    // event is emptied like one with a row lost to a double error.
+    if (in.tick.running && q.active && rsp.valid && rsp.written &&
+        (rsp.double_err || rsp.row.suspect) && (in.tick.cyc == CycIdleRsp || window_rsp)) begin
+      d.load.mem_error = 1'b1;
+    end
+    if (window_rsp && clean) begin
+      d.load.lost = q.load.lost || (|rsp.row.lost);
+      if (index == '0) begin
+        d.load.bx = rsp.row.bx;
+      end
+      if (index == CycleW'(in.rcfg.window) - 1'b1) begin
+        d.load.stop = rsp.row.ends;
+      end
+    end
     return d;
   endfunction
 
@@ -92,10 +129,6 @@ module sl_px_capture
   /* verilator lint_on UNUSEDSIGNAL */
   logic [2:0][$bits(cap_t)-1:0] cap_d;
   cap_t cap_q;
-  logic [CycleW-1:0] window_index;
-  logic window_rsp;
-  load_t load_q;
-  load_t load_d;
 
   // COPIES
   for (genvar k = 0; k < 3; k++) begin : g_step
@@ -147,59 +180,19 @@ module sl_px_capture
     end
   end
 
-  // CAPTURED ROWS
-  assign window_index = cin.tick.cyc - CycWindowRsp;
-  assign window_rsp = cin.tick.running && cap_q.active && row_rsp_i.valid &&
-      cin.tick.cyc >= CycWindowRsp && window_index < CycleW'(cin.rcfg.window);
-
-  always_comb begin
-    load_d = load_q;
-    if (cin.tick.running && cin.tick.cyc == '0 && cin.take) begin
-      load_d.number = cin.trig.number;
-      // The window began before the start when since(k) < L, with k the
-      // previous crossing.
-      load_d.no_data = cin.tick.since <= SinceW'(cin.rcfg.latency);
-      load_d.bx = SkipBx;
-      load_d.lost = 1'b0;
-      load_d.mem_error = 1'b0;
-      load_d.stop = '0;
-    end
-    if (cin.tick.running && cap_q.active && row_rsp_i.valid && row_rsp_i.written &&
-        row_rsp_i.double_err && (cin.tick.cyc == CycIdleRsp || window_rsp)) begin
-      load_d.mem_error = 1'b1;
-    end
-    if (window_rsp && row_rsp_i.written && !row_rsp_i.double_err) begin
-      load_d.lost = load_q.lost || (|row_rsp_i.row.lost);
-      if (window_index == '0) begin
-        load_d.bx = row_rsp_i.row.bx;
-      end
-      if (window_index == CycleW'(cin.rcfg.window) - 1'b1) begin
-        load_d.stop = row_rsp_i.row.ends;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_vote_ni) begin
-    if (!rst_vote_ni) begin
-      load_q <= '0;
-    end else begin
-      load_q <= load_d;
-    end
-  end
-
   // ENTRY
   // The start is the free value of this crossing, which is the end of row
   // t - 1. An event with a row lost to a double error holds no records.
   always_comb begin
     entry_o = '0;
-    entry_o.number = load_q.number;
-    entry_o.bx = load_q.bx;
+    entry_o.number = cap_q.load.number;
+    entry_o.bx = cap_q.load.bx;
     entry_o.crossing = cap_q.base;
-    entry_o.no_data = load_q.no_data;
-    entry_o.hits_lost = load_q.lost;
-    entry_o.mem_error = load_q.mem_error;
+    entry_o.no_data = cap_q.load.no_data;
+    entry_o.hits_lost = cap_q.load.lost;
+    entry_o.mem_error = cap_q.load.mem_error;
     entry_o.start = cap_q.idle;
-    entry_o.stop = load_q.mem_error ? cap_q.idle : load_q.stop;
+    entry_o.stop = cap_q.load.mem_error ? cap_q.idle : cap_q.load.stop;
   end
 
   assign idle_o   = cap_q.idle;

@@ -55,6 +55,8 @@ module tb_sl_px_slow;
   logic [EventW-1:0] event_count = '0;
   sl_px_rcfg_t [2:0] rcfg;
   logic cfg_refused = 1'b0;
+  logic skip_lost = 1'b0;
+  logic lost_count = 1'b0;
   sl_px_rcfg_t rcfg_shadow;
 
   assign scl_pin = scl_drv ^ scl_spike;
@@ -82,6 +84,8 @@ module tb_sl_px_slow;
       .event_count_i    (event_count),
       .rcfg_i           (rcfg),
       .cfg_refused_i    (cfg_refused),
+      .skip_lost_i      (skip_lost),
+      .lost_count_i     (lost_count),
       .sda_oe_o         (sda_oe),
       .rcfg_shadow_o    (rcfg_shadow),
       .evt_o            (evt_dut)
@@ -277,8 +281,9 @@ module tb_sl_px_slow;
       m_count[43] <= add_sat(m_count[43], discard_hits);
       m_count[44] <= add_sat(m_count[44], discard_entries);
     end
-    // A lost trigger also sets the sticky SKIP_OVERFLOW
-    if ($countones(rst_sync) >= 2 && evt_tb[EvSkipLost]) m_error[1] = 1'b1;
+    // The sticky bits follow the voted inputs, never the counter events
+    if ($countones(rst_sync) >= 2 && skip_lost) m_error[1] = 1'b1;
+    if ($countones(rst_sync) >= 2 && lost_count) m_error[2] = 1'b1;
   end
 
   // Counter value in the cycle its lower byte is fetched
@@ -740,9 +745,21 @@ module tb_sl_px_slow;
     cfg_refused = 1'b0;
     reg_check(16'h0005, 1);
     @(negedge clk);
+    skip_lost = 1'b1;
+    @(negedge clk);
+    skip_lost = 1'b0;
+    reg_check(16'h0005, 1);
+    clear_errors();
+    // The counter event of a lost trigger alone sets no error bit
+    @(negedge clk);
     evt_tb[EvSkipLost] = 1'b1;
     @(negedge clk);
     evt_tb[EvSkipLost] = 1'b0;
+    reg_check(16'h0005, 1);
+    @(negedge clk);
+    lost_count = 1'b1;
+    @(negedge clk);
+    lost_count = 1'b0;
     reg_check(16'h0005, 1);
     clear_errors();
     // A refusal in the cycle of CLEAR_ERRORS stays set

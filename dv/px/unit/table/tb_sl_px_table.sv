@@ -7,7 +7,7 @@ module tb_sl_px_table;
   localparam int unsigned Rows = 2 ** TsW;
   localparam int unsigned PtrMask = 2 ** PtrW - 1;
   localparam int unsigned RowCodeW = RowDataW + sl_prim_pkg::sl_ecc_bits(RowDataW);
-  localparam int unsigned TableStateW = NumGroups * PtrW + 5;  // bits of the triplicated state
+  localparam int unsigned TableStateW = NumGroups * PtrW + 7;  // bits of the triplicated state
   localparam longint Watchdog = 200000;
 
   // CLOCK AND RESET
@@ -45,6 +45,7 @@ module tb_sl_px_table;
   sl_px_row_req_t row_req = '0;
   sl_px_row_rsp_t row_rsp;
   sl_px_evt_t evt;
+  logic lost_count;
 
   assign close_tb = '{
           valid: since_r > SinceW'(rcfg_r.drain),
@@ -61,18 +62,19 @@ module tb_sl_px_table;
   sl_px_bx_table #(
       .CFG(SL_PX_CFG)
   ) u_dut (
-      .clk_i      (clk),
-      .rst_ni     (rst_n),
-      .rst_vote_ni(rst_vote_n),
-      .tick_i     (tick),
-      .rcfg_i     (rcfg),
-      .cmd_i      (cmd),
-      .close_i    (close),
-      .close_bx_i (close_bx),
-      .counts_i   (counts),
-      .row_req_i  (row_req),
-      .row_rsp_o  (row_rsp),
-      .evt_o      (evt)
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .rst_vote_ni (rst_vote_n),
+      .tick_i      (tick),
+      .rcfg_i      (rcfg),
+      .cmd_i       (cmd),
+      .close_i     (close),
+      .close_bx_i  (close_bx),
+      .counts_i    (counts),
+      .row_req_i   (row_req),
+      .row_rsp_o   (row_rsp),
+      .lost_count_o(lost_count),
+      .evt_o       (evt)
   );
 
   // HELPERS
@@ -115,8 +117,13 @@ module tb_sl_px_table;
   longint exp_single = 0;
   longint exp_double = 0;
   bit upsets_seen = 1'b0;
+  bit suspect_m = 1'b0;  // a count was lost since the start
+  bit lost_count_m = 1'b0;  // lost_count_o due in this cycle
+  longint n_lost_counts = 0;
+  longint n_suspect_reads = 0;
 
   function automatic void model_clear();
+    suspect_m = 1'b0;
     for (int g = 0; g < Groups; g++) closing_m[g] = 0;
     for (int r = 0; r < Rows; r++) begin
       written_m[r] = 1'b0;
@@ -131,6 +138,7 @@ module tb_sl_px_table;
   sl_px_rcfg_t resync_cfg = RcfgReset;
   bit reset_want = 1'b0;
   int reset_left = 0;
+  int p_lost = 0;  // per mille of closings with a count lost to a double error
   int flip_row = -1;  // row to take an upset, -1 none
   int flip_bits = 1;
 
@@ -162,6 +170,7 @@ module tb_sl_px_table;
             fail($sformatf(
                  "row %0d read %h, expected %h", rsp_pipe[1].row, row_rsp.row, rsp_pipe[1].data));
           end
+          if (rsp_pipe[1].data.suspect) n_suspect_reads++;
           if (rsp_pipe[1].flips == 1) exp_single++;
           if (rsp_pipe[1].flips == 2) begin
             exp_double++;
@@ -179,6 +188,14 @@ module tb_sl_px_table;
         if (!upsets_seen) fail("mismatch counted without an upset");
       end
 
+      // lost counts: seen in cycles 4 to 6, reported one cycle later
+      if (lost_count !== lost_count_m) begin
+        fail($sformatf("lost count %b, expected %b", lost_count, lost_count_m));
+      end
+      lost_count_m = run_r && close_tb.valid && cyc_r >= CycCloseValid &&
+          cyc_r <= CycTableWrite && counts.bad != '0;
+      if (lost_count_m) suspect_m = 1'b1;
+
       // closing: pointers advance with the counts of cycle 4, the row is
       // written in cycle 6 with the label held from cycle 2
       if (run_r && close_tb.valid && cyc_r == CycCloseValid) begin
@@ -192,8 +209,9 @@ module tb_sl_px_table;
           rows_m[close_tb.row].lost[g] = counts.lost[g];
         end
         rows_m[close_tb.row].bx = close_bx;
+        rows_m[close_tb.row].suspect = suspect_m;
         written_m[close_tb.row] = 1'b1;
-        flips_m[close_tb.row]   = 0;
+        flips_m[close_tb.row] = 0;
         n_rows++;
       end
 
@@ -237,6 +255,7 @@ module tb_sl_px_table;
       rcfg_r <= RcfgReset;
       row_req <= '0;
       model_clear();
+      lost_count_m = 1'b0;
       rsp_pipe[0].valid = 1'b0;
       rsp_pipe[1].valid = 1'b0;
       n_resets++;
@@ -289,6 +308,16 @@ module tb_sl_px_table;
         for (int g = 0; g < Groups; g++) begin
           counts_now.count[g] = CountW'(rnd(100) < 5 ? rnd(513) : rnd(count_max + 1));
           counts_now.lost[g]  = rnd(8) == 0;
+        end
+        // A lane gives a count lost to a double error as zero and lost.
+        counts_now.bad = '0;
+        if (rnd(1000) < p_lost) begin
+          int g;
+          g = rnd(Groups);
+          counts_now.bad[g] = 1'b1;
+          counts_now.count[g] = '0;
+          counts_now.lost[g] = 1'b1;
+          n_lost_counts++;
         end
         counts <= counts_now;
       end else if (cyc_n < CycCloseValid) begin
@@ -435,6 +464,14 @@ module tb_sl_px_table;
     upset_rows(10, 2);
     crossings(600);
 
+    // counts lost to double errors mark every later row until RESYNC
+    p_lost = 30;
+    crossings(150);
+    p_lost = 0;
+    crossings(100);
+    do_resync(random_cfg());
+    crossings(600);
+
     // flipped copies of the closing state
     for (int i = 0; i < 60; i++) begin
       @(negedge clk);
@@ -460,7 +497,8 @@ module tb_sl_px_table;
            ));
     end
     if (n_written_reads < 1000 || n_reads - n_written_reads < 100 || exp_single == 0 ||
-        exp_double == 0 || n_tmr == 0 || n_resync < 4 || n_resets < 3) begin
+        exp_double == 0 || n_tmr == 0 || n_resync < 5 || n_resets < 3 || n_lost_counts == 0 ||
+        n_suspect_reads < 100) begin
       fail("stimulus did not reach every case");
     end
 
@@ -468,6 +506,8 @@ module tb_sl_px_table;
              n_rows, n_reads, n_written_reads, n_resync);
     $display("tb_sl_px_table: %0d corrected, %0d double errors, %0d mismatch events", n_single,
              n_double, n_tmr);
+    $display("tb_sl_px_table: %0d lost counts, %0d reads of rows marked by them", n_lost_counts,
+             n_suspect_reads);
     if (errors == 0) begin
       $display("tb_sl_px_table: PASS");
     end else begin

@@ -31,8 +31,12 @@ module tb_sl_px_trigger;
   logic [LevelW-1:0] level;
   logic [15:0] discard;
   sl_px_evt_t evt;
+  logic skip_lost;
+  logic skip_lost_q;  // aligned with the registered events
 
   always #1.5625 clk = ~clk;
+
+  always @(posedge clk) skip_lost_q <= skip_lost;
 
   assign rst_vote_n = (rst_n[0] & rst_n[1]) | (rst_n[1] & rst_n[2]) | (rst_n[0] & rst_n[2]);
 
@@ -54,6 +58,7 @@ module tb_sl_px_trigger;
       .busy_o      (busy),
       .level_o     (level),
       .discard_o   (discard),
+      .skip_lost_o (skip_lost),
       .evt_o       (evt)
   );
 
@@ -104,6 +109,10 @@ module tb_sl_px_trigger;
   bit bad_row[Rows];  // rows read with a double error in this crossing
   logic [8:0] bad_list[$];
   int p_bad = 0;  // per mille of table reads with a double error
+  bit suspect_now = 1'b0;  // a count was lost, rows are marked until RESYNC
+  int p_lost_count = 0;  // per mille of closings that lose a count
+  int n_lost_counts = 0;
+  int n_suspect_events = 0;
 
   // Commands decided in the previous crossing
   typedef enum int {
@@ -156,6 +165,8 @@ module tb_sl_px_trigger;
   int n_single_shown = 0;
   int n_double_flips = 0;
   int n_double_shown = 0;
+  int n_capture_flips = 0;
+  bit capture_flips = 1'b0;
   int n_captured = 0;
   int n_skip_entries = 0;
   int n_skipped = 0;
@@ -233,7 +244,12 @@ module tb_sl_px_trigger;
     end
     table_rows[b].row.ends = lane_ptr;
     table_rows[b].row.lost = lost;
-    table_rows[b].row.bx = bx_of[b];
+    table_rows[b].row.bx   = bx_of[b];
+    if (rnd(1000) < p_lost_count) begin
+      suspect_now = 1'b1;
+      n_lost_counts++;
+    end
+    table_rows[b].row.suspect = suspect_now;
     table_rows[b].epoch = epoch;
   endfunction
 
@@ -251,6 +267,7 @@ module tb_sl_px_trigger;
     sl_px_event_t ev;
     logic [8:0] r;
     bit lost;
+    bit marked;
     ev = '0;
     ev.number = number;
     ev.crossing = t;
@@ -258,18 +275,25 @@ module tb_sl_px_trigger;
     ev.start = start;
     ev.no_data = since_now <= lat;
     ev.mem_error = written(t - 9'd1) && bad_row[t-9'd1];
+    marked = written(t - 9'd1) && table_rows[t-9'd1].row.suspect;
     lost = 1'b0;
     for (int i = 0; i < win; i++) begin
       r = t + 9'(i);
       if (written(r) && bad_row[r]) begin
         ev.mem_error = 1'b1;
       end else if (written(r)) begin
-        lost = lost || (table_rows[r].row.lost != '0);
+        // A row closed after a lost count empties the event but is read as usual.
+        marked = marked || table_rows[r].row.suspect;
+        lost   = lost || (table_rows[r].row.lost != '0);
         if (i == 0) ev.bx = table_rows[r].row.bx;
         if (i == win - 1) ev.stop = table_rows[r].row.ends;
       end
     end
     ev.hits_lost = lost;
+    if (marked) begin
+      ev.mem_error = 1'b1;
+      n_suspect_events++;
+    end
     if (ev.mem_error) ev.stop = start;
     return ev;
   endfunction
@@ -408,6 +432,7 @@ module tb_sl_px_trigger;
     if (drain > 24) drain = 24;
     busy_level = 1 + rnd(32);
     epoch++;
+    suspect_now = 1'b0;
     lane_ptr = '0;
   endfunction
 
@@ -444,6 +469,22 @@ module tb_sl_px_trigger;
       n_single_flips++;
     end
     dut.u_queue.u_ram.u_macro.mem[slot] = word;
+  endtask
+
+  // CAPTURE UPSETS
+  // One copy of the capture state, load included, is flipped at a time and
+  // the vote must hide it.
+  task automatic flip_capture();
+    int b;
+    b = rnd($bits(dut.u_capture.cap_q));
+    case (rnd(
+        3
+    ))
+      0: dut.u_capture.u_cap.g_copy[0].copy_q[b] = !dut.u_capture.u_cap.g_copy[0].copy_q[b];
+      1: dut.u_capture.u_cap.g_copy[1].copy_q[b] = !dut.u_capture.u_cap.g_copy[1].copy_q[b];
+      default: dut.u_capture.u_cap.g_copy[2].copy_q[b] = !dut.u_capture.u_cap.g_copy[2].copy_q[b];
+    endcase
+    n_capture_flips++;
   endtask
 
   // The head stage is decoded on the way out, so a flip there never shows.
@@ -546,6 +587,7 @@ module tb_sl_px_trigger;
       if (cyc_now == 1 && running) begin
         check(evt[EvSkipped] == (exp_skipped != 0), "EvSkipped");
         check(evt[EvSkipLost] == (exp_lost != 0), "EvSkipLost");
+        check(skip_lost_q == (exp_lost != 0), "voted lost trigger");
         exp_skipped = 0;
         exp_lost = 0;
         `CHECK(discard == (exp_discard_due ? 16'(exp_discard) : 16'd0), $sformatf(
@@ -553,7 +595,8 @@ module tb_sl_px_trigger;
         if (exp_discard_due && exp_discard != 0) n_discards++;
         exp_discard_due = 1'b0;
       end else begin
-        check(!evt[EvSkipped] && !evt[EvSkipLost] && discard == '0, "events outside cycle 1");
+        check(!evt[EvSkipped] && !evt[EvSkipLost] && !skip_lost_q && discard == '0,
+              "events outside cycle 1");
       end
 
       // Count, level and busy
@@ -706,6 +749,7 @@ module tb_sl_px_trigger;
         if (trig_valid) trig_next = '{valid: 1'b1, crossing: trig_t, number: trig_number};
         if (resync) begin
           epoch++;
+          suspect_now = 1'b0;
           lane_ptr = '0;
           event_count = '0;
         end
@@ -814,7 +858,10 @@ module tb_sl_px_trigger;
   task automatic run_crossings(input int n, input int flips);
     for (int i = 0; i < n * SlotCycles; i++) begin
       step_cycle();
-      if (flips != 0 && rnd(flips) == 0 && !in_reset && running) begin
+      if (flips != 0 && rnd(flips) == 0 && !in_reset && running && capture_flips) begin
+        @(negedge clk);
+        flip_capture();
+      end else if (flips != 0 && rnd(flips) == 0 && !in_reset && running) begin
         @(negedge clk);
         case (rnd(
             4
@@ -868,6 +915,28 @@ module tb_sl_px_trigger;
     run_crossings(3000, 300);
     p_bad = 0;
 
+    // Flips in every copy of the capture state
+    begin : b_capture_flips
+      int tmr_before;
+      tmr_before = n_tmr_evt;
+      capture_flips = 1'b1;
+      p_trigger = 60;
+      run_crossings(2000, 20);
+      capture_flips = 1'b0;
+      check(n_capture_flips > 500 && n_tmr_evt > tmr_before, $sformatf(
+            "%0d capture flips, %0d TMR events", n_capture_flips, n_tmr_evt - tmr_before));
+    end
+
+    // Counts lost to a double error, each followed by a RESYNC
+    p_trigger = 40;
+    p_resync = 3;
+    p_lost_count = 4;
+    run_crossings(4000, 0);
+    p_lost_count = 0;
+    p_resync = 0;
+    check(n_lost_counts > 0 && n_suspect_events > 0, $sformatf(
+          "%0d lost counts, %0d events emptied by them", n_lost_counts, n_suspect_events));
+
     // Queue full, skip runs, COUNTER_RESET closing runs and the fifth run
     for (int i = 0; i < 6; i++) begin
       stall = 1'b1;
@@ -911,7 +980,7 @@ module tb_sl_px_trigger;
     begin : b_tmr_quiet
       int tmr_before;
       tmr_before = n_tmr_evt;
-      p_trigger = 30;
+      p_trigger  = 30;
       run_crossings(300, 0);
       settle();
       check(n_tmr_evt == tmr_before, $sformatf(
@@ -942,6 +1011,8 @@ module tb_sl_px_trigger;
              n_resyncs, n_resets, n_discards, n_free_exact);
     $display("tb_sl_px_trigger: %0d glitches, %0d TMR events, flips %0d single %0d double",
              n_glitches, n_tmr_evt, n_single_flips, n_double_flips);
+    $display("tb_sl_px_trigger: %0d capture flips, %0d lost counts, %0d events emptied by them",
+             n_capture_flips, n_lost_counts, n_suspect_events);
     $display("tb_sl_px_trigger: %0d checks, %0d errors", checks, errors);
     if (errors == 0) $display("tb_sl_px_trigger: PASS");
     else $display("tb_sl_px_trigger: FAIL");
