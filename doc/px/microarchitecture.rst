@@ -156,7 +156,8 @@ in the receiver. Types are those of ``sl_px_pkg``.
      - lanes
      - table
      - 1
-     - Count and lost mark of crossing ``b`` per group, from cycle 4.
+     - Count, lost mark and double-error mark of crossing ``b`` per group,
+       from cycle 4.
    * - ``free`` (``8 x PtrW``)
      - trigger
      - lanes
@@ -201,6 +202,17 @@ in the receiver. Types are those of ``sl_px_pkg``.
      - slow control
      - 1
      - Counter events, ORed in the top.
+   * - ``skip_lost``
+     - trigger
+     - slow control
+     - 1
+     - A trigger was lost to a fifth run, voted, for ``ERROR.SKIP_OVERFLOW``.
+   * - ``lost_count``
+     - table
+     - slow control
+     - 1
+     - A closing count was lost to a double error, voted, for
+       ``ERROR.RESYNC_NEEDED``.
 
 Timing
 ------
@@ -329,6 +341,17 @@ would be control state whose flip clears a count, so they would need
 triplicating (96 flops per lane), whereas the rolling clear uses the clear
 port in a cycle where it is idle.
 
+A double error in an entry cannot be corrected, and a wrong count would
+shift the closing pointer of the group until the next RESYNC. We make the
+damage safe and visible instead:
+
+- An update that reads a double error writes the entry back with two bits
+  inverted, so the error survives until the closing read.
+- A hold register with a double error gives the table a count of zero, a
+  lost mark and ``counts.bad``. With a zero count the closing pointer can
+  only lag the records, so the free pointer never passes a record still
+  needed and never moves backwards.
+
 RESYNC
 ~~~~~~
 
@@ -358,12 +381,18 @@ Corrections and double errors are counted once per read.
 BX table
 --------
 
-``sl_px_bx_table`` keeps the eight closing pointers and its read pipeline in
-one triplicated register. In cycle 4 of a crossing with ``close.valid``
-each copy adds ``counts.count[g]`` to its pointer. In cycle 6 the voted
-pointers, ``counts.lost`` and ``close_bx`` are encoded (100 data bits,
-108-bit code) and written to row ``b`` of two ``fakeram_256x128`` macros
-behind ``sl_px_table_ram``. A read asked for in cycle 6 would collide with
+``sl_px_bx_table`` keeps the eight closing pointers, the lost-count flag and
+its read pipeline in one triplicated register. In cycle 4 of a crossing
+with ``close.valid`` each copy adds ``counts.count[g]`` to its pointer. In
+cycle 6 the voted pointers, ``counts.lost``, ``close_bx`` and the
+lost-count flag are encoded (101 data bits, 109-bit code) and written to
+row ``b`` of two ``fakeram_256x128`` macros behind ``sl_px_table_ram``.
+
+The lost-count flag is set when ``counts.bad`` is seen in cycles 4 to 6 of
+a closing and is cleared only by RESYNC. Every row closed while it is set
+carries it as ``suspect``, row ``b`` included, because its end is already
+short by the lost count. The voted ``lost_count_o`` pulses in the cycle
+after each such sighting and sets ``ERROR.RESYNC_NEEDED``. A read asked for in cycle 6 would collide with
 that write, so it is dropped and fails an assertion.
 
 A read in cycle ``t`` is answered in ``t + 2``. The macro word is registered
@@ -389,16 +418,26 @@ Row ``c - L - 2`` is both the free-pointer row of crossing ``c`` and row
 Rows ``t`` to ``t + W - 1`` follow in cycles 1 to ``W``, and the last row
 is back in cycle ``W + 2``. Each request is formed in its own cycle from
 the voted crossing and capture state, so no single flop can send a read to
-another row and move the free value. A row not written since the start gives the
-start value 0 and BX label 4,095, and its double-error flag is ignored
+another row and move the free value. A row not written since the start gives
+the start value 0 and BX label 4,095, and its double-error flag is ignored
 because such a row may hold anything. A double error in a written row of
 the capture empties the event and sets ``MEM_ERROR``, and in the free row
-it also keeps the free value of the previous crossing. HITS_LOST is the OR
-of the lost marks of the clean written rows.
+it also keeps the free value of the previous crossing. A written row
+marked ``suspect`` empties the event in the same way, but its ends, label
+and lost marks are used as usual, for the free value too. HITS_LOST is the
+OR of the lost marks of the clean written rows.
+
+The capture state, including the event number, label, flags and stop
+pointers being gathered, is one triplicated register. These fields decide
+how many records an event reads, so a single copy of them could make one
+event read up to a whole memory and delay every event behind it. The
+entry leaves the voted state straight into the queue's encoder.
 
 In cycle 0 the unit takes the count after the strobe's ``retire``, moves
 the oldest run into the queue if the count is below 32, then captures the
-trigger or adds it to the skip FIFO. The run is written in cycle 3 with the
+trigger or adds it to the skip FIFO. A trigger lost to a fifth run is given
+to slow control as ``skip_lost_o`` from the voted step, besides its counter
+event. The run is written in cycle 3 with the
 free value read in cycle 2 as its start and stop, and the capture is
 written in cycle 7. Both count from cycle 0 of the next crossing. The count
 drives ``QUEUE_LEVEL``, and ``busy`` is loaded from it at the end of
@@ -495,8 +534,12 @@ same cycle.
 
 Counters 43 and 44 add, in every cycle, the numbers that the lanes and the
 trigger unit drive on ``discard_o``. These are zero outside a RESYNC, so no
-strobe is needed. ``ERROR.SKIP_OVERFLOW`` is set from the
-``EvSkipLost`` bit of the ORed event vector.
+strobe is needed. The sticky ``ERROR`` bits are set only from voted
+state: ``CONFIG_REFUSED`` from the timing unit's triplicated refusal
+pulse, ``SKIP_OVERFLOW`` from ``skip_lost_i``, ``RESYNC_NEEDED`` from
+``lost_count_i`` and ``UNMAPPED`` from the triplicated I2C target. The
+counter event registers are single copies, so a flip there can add a
+count but sets no error bit.
 
 .. list-table::
    :header-rows: 1
@@ -518,6 +561,12 @@ strobe is needed. ``ERROR.SKIP_OVERFLOW`` is set from the
        ``cfg_refused_i``
      - timing
      - ``STATUS.RUNNING``, live values and ``ERROR.CONFIG_REFUSED``.
+   * - ``skip_lost_i``
+     - trigger
+     - ``ERROR.SKIP_OVERFLOW``.
+   * - ``lost_count_i``
+     - table
+     - ``ERROR.RESYNC_NEEDED``.
    * - ``rcfg_i`` (3 copies)
      - timing
      - Active set for ``ACTIVE_*``, voted in the register file.

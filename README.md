@@ -363,17 +363,14 @@ by reasoning, or a part not yet built.
   the proof would likely settle M25 and M04. The test phase took 57 minutes
   on the loaded machine and the final form of the target has not run end
   to end, so `px-mutants` is not part of CI.
-- A flip in the capture's datapath count of records to read (`load_q`) can
-  make one event read far too many records and delay up to 53 later events,
-  and in two of 20,000 flips it also moved `out_strobe`, `busy` or `ts`
-  (`px-fi-full`). A flip in a unit's event register can set the sticky
-  `ERROR.SKIP_OVERFLOW` falsely.
 - `px-fi-full` counts the words of a spoiled event that arrive after a
   false trailer with that event, and does not count later events that are
   intact but late as spoiled.
-- A double error in a count entry or in the held closing count leaves the
-  group's closing pointer wrong until the next RESYNC. SEC-DED covers single
-  errors only there.
+- A double error in a count entry or in the held closing count is handled
+  by the lost-count rule of the specification (events emptied with
+  `MEM_ERROR` until RESYNC, `ERROR.RESYNC_NEEDED`). The unit testbenches of
+  the count array, the table and the trigger unit inject it, and no
+  top-level test does yet.
 - The hit memory's read-valid and bank-select flops are single copies, so a
   flip spoils one read.
 - The closing pointer against the reservation pointer is not proved. The
