@@ -85,6 +85,17 @@ def narrow_core_codes(rng, count):
 
 
 # FLOAT MODEL
+def dot(a, b):
+    """Matrix product over the last axis of a and the second last of b.
+
+    NumPy sums the products in a fixed order. BLAS sums in the order of the kernel it picks for the
+    processor, which changed the trained weights in their last bits.
+    """
+    rows = np.ascontiguousarray(a)[..., :, None, :]
+    columns = np.ascontiguousarray(np.swapaxes(b, -1, -2))[..., None, :, :]
+    return np.multiply(rows, columns, order="C").sum(axis=-1)
+
+
 def im2col():
     """Index of the padded 3 x 5 x 5 input that feeds each convolution tap."""
     index = np.zeros((enc.NUM_TILES, 4, 9), dtype=np.int64)
@@ -119,11 +130,11 @@ class Autoencoder:
     def forward(self, x):
         p = self.params
         cols = pad_inputs(x)[:, self.index]                      # (N, 3, 4, 9)
-        pre1 = np.einsum("ntjk,tfk->ntfj", cols, p["w1"]) + p["b1"][None, :, :, None]
+        pre1 = dot(cols, np.swapaxes(p["w1"], 1, 2)).transpose(0, 1, 3, 2) + p["b1"][None, :, :, None]
         act1 = np.maximum(pre1, 0).reshape(x.shape[0], -1)      # (N, 96), i = 32t + 4f + j
-        pre2 = act1 @ p["w2"].T + p["b2"]
+        pre2 = dot(act1, p["w2"].T) + p["b2"]
         latent = np.maximum(pre2, 0)
-        recon = latent @ p["w3"].T + p["b3"]
+        recon = dot(latent, p["w3"].T) + p["b3"]
         return cols, pre1, act1, pre2, latent, recon
 
     def step(self, x, state, rate):
@@ -131,24 +142,29 @@ class Autoencoder:
         cols, pre1, act1, pre2, latent, recon = self.forward(x)
         count = x.shape[0]
         grad_recon = 2 * (recon - x) / count
-        grads = {"w3": grad_recon.T @ latent, "b3": grad_recon.sum(0)}
-        grad_pre2 = (grad_recon @ p["w3"]) * (pre2 > 0)
-        grads["w2"] = grad_pre2.T @ act1
+        grads = {"w3": dot(grad_recon.T, latent), "b3": grad_recon.sum(0)}
+        grad_pre2 = dot(grad_recon, p["w3"]) * (pre2 > 0)
+        grads["w2"] = dot(grad_pre2.T, act1)
         grads["b2"] = grad_pre2.sum(0)
-        grad_pre1 = ((grad_pre2 @ p["w2"]).reshape(pre1.shape)) * (pre1 > 0)
-        grads["w1"] = np.einsum("ntfj,ntjk->tfk", grad_pre1, cols)
+        grad_pre1 = dot(grad_pre2, p["w2"]).reshape(pre1.shape) * (pre1 > 0)
+        # sum over crossings and positions
+        grads["w1"] = dot(grad_pre1.transpose(1, 2, 0, 3).reshape(enc.NUM_TILES, enc.NUM_FILTERS, -1),
+                          cols.transpose(1, 0, 2, 3).reshape(enc.NUM_TILES, -1, 9))
         grads["b1"] = grad_pre1.sum(axis=(0, 3))
-        state["t"] += 1
+
+        # Adam. The decay powers are running products, so no pow of the maths library enters.
+        state["decay_m"] *= 0.9
+        state["decay_v"] *= 0.999
         for key, grad in grads.items():
             state["m"][key] = 0.9 * state["m"][key] + 0.1 * grad
             state["v"][key] = 0.999 * state["v"][key] + 0.001 * grad**2
-            m_hat = state["m"][key] / (1 - 0.9 ** state["t"])
-            v_hat = state["v"][key] / (1 - 0.999 ** state["t"])
+            m_hat = state["m"][key] / (1 - state["decay_m"])
+            v_hat = state["v"][key] / (1 - state["decay_v"])
             p[key] -= rate * m_hat / (np.sqrt(v_hat) + 1e-8)
         return float(((recon - x) ** 2).mean())
 
     def train(self, x, rng, epochs=60, batch=128, rate=3e-3):
-        state = {"t": 0, "m": {}, "v": {}}
+        state = {"decay_m": 1.0, "decay_v": 1.0, "m": {}, "v": {}}
         for key, value in self.params.items():
             state["m"][key] = np.zeros_like(value)
             state["v"][key] = np.zeros_like(value)
@@ -162,9 +178,9 @@ class Autoencoder:
 
 # QUANTIZATION
 def shift_for(values, top):
-    """Smallest shift that brings the largest value within top."""
-    peak = max(float(np.max(values)), 1.0)
-    return int(np.clip(np.ceil(np.log2(peak / top)), 0, 15))
+    """Smallest shift that brings the largest value within top, at most 15."""
+    peak = float(np.max(values))
+    return next((shift for shift in range(15) if peak <= top * 2.0**shift), 15)
 
 
 def calibrate_conv(params, calibration_codes):
