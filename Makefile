@@ -98,8 +98,18 @@ unit-mac-reduced unit-align-reduced: unit-%-reduced:
 	@grep -q "tb_sl_$*: PASS" $(BUILD)/unit/$*-reduced/run.log
 
 # CHECKS OF GENERATED AND SHARED FILES
+# The encoder cases are written again into the build folder and must equal
+# the committed ones file for file.
+GEN_CASES := $(BUILD)/gen/cases
+
 gen-check:
 	python3 rtl/gen/gen_recip.py --check
+	@rm -rf $(GEN_CASES); mkdir -p $(GEN_CASES)
+	python3 dv/py/train.py --out $(GEN_CASES)
+	@diff -rq --exclude=README.rst dv/tests/cases $(GEN_CASES) \
+		|| { diff -r --exclude=README.rst dv/tests/cases $(GEN_CASES) | head -20; \
+			echo "gen-check: dv/tests/cases differs from dv/py/train.py"; exit 1; }
+	@echo "gen-check: dv/tests/cases equals the output of dv/py/train.py"
 
 regs-check:
 	python3 dv/sw/check_regs.py

@@ -193,6 +193,19 @@ random weight sets. One calibration rule applies to every set:
 - Each shift is the smallest at which no activation and no latent clamps on
   512 crossings of the set's own input kind.
 
+``make gen-check`` (in CI) writes the cases again into ``build/gen/cases``
+and fails unless every file equals the committed one. It also checks the
+reciprocal table against ``rtl/gen/gen_recip.py``, and takes about 8 s.
+The generator sums its matrix products in a fixed order in NumPy rather than
+in BLAS, because the BLAS kernel chosen for the processor changed the
+trained weights in their last bits. With that, the trained network was the
+same bit for bit under OpenBLAS forced to other kernels, one or eight
+threads, the C library's maths without FMA, and NumPy 1.26.4, 2.0.2, 2.2.6
+and 2.4.6, and the case files were identical. The shower profiles still take
+their exponentials from the maths library, but no channel value lies closer
+than 4e-8 (relative) to a code boundary, so a last-bit difference cannot
+change a code.
+
 Error budget
 ~~~~~~~~~~~~
 

@@ -146,7 +146,9 @@ byte). Each copy must fail.
 Test plan
 ---------
 
-Each random test runs on seeds 1, 2 and 3.
+Each random test runs on seeds 1, 2 and 3. The harness draws every stimulus
+at run time, so Shoreline-PX commits no generated test cases and
+``gen-check`` has none of this block to compare.
 
 .. list-table::
    :header-rows: 1

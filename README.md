@@ -120,7 +120,8 @@ make ci
 It runs, for each block, lint (Verilator `-Wall`, slang and the Verible
 format check), elaboration checks in Yosys, the register-header checks, the
 unit and top-level tests, the formal proofs, coverage and the CI share of
-the fault injection, and for Shoreline-AE also the generated-table check,
+the fault injection, and for Shoreline-AE also the check that the
+reciprocal table and the encoder test cases equal their generators' output,
 the encoder check against onnxruntime and the planted-bug (mutant) runs.
 The parts run side by side in seven lanes, and each part's log lands in
 `build/parts`. Every random top-level test runs on three fixed seeds.
