@@ -21,7 +21,7 @@ def binary_for(test):
     return pathlib.Path("build/top/obj/sl_top_test")
 
 
-def run_row(row, root, work, timeout):
+def run_row(row, root, work, timeout, make_vars=()):
     ident, _, file_name, line, _, old, new, test = row
     copy = work / ident
     if copy.exists():
@@ -47,7 +47,7 @@ def run_row(row, root, work, timeout):
     lines[index] = indent + new + "\n"
     target.write_text("".join(lines))
 
-    command = ["make", "--no-print-directory", "BUILD=build"] + test.split()
+    command = ["make", "--no-print-directory", "BUILD=build", *make_vars] + test.split()
     try:
         result = subprocess.run(
             command, cwd=copy, capture_output=True, text=True, timeout=timeout, check=False
@@ -70,6 +70,7 @@ def main():
     parser.add_argument("--only", nargs="*", default=[])
     parser.add_argument("--jobs", type=int, default=4)
     parser.add_argument("--survivors", type=pathlib.Path, help="hand unwaived survivors on to prove.py")
+    parser.add_argument("--make-vars", nargs="*", default=[], help="variables for the make of every row")
     args = parser.parse_args()
 
     root = pathlib.Path.cwd()
@@ -87,7 +88,7 @@ def main():
     def evaluate(row):
         if not row[7].strip():
             return row[0], "no-test"
-        return row[0], run_row(row, root, args.work, args.timeout)
+        return row[0], run_row(row, root, args.work, args.timeout, args.make_vars)
 
     results = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
