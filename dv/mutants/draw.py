@@ -86,7 +86,13 @@ def main():
     if args.table.exists():
         existing = [r for r in args.table.read_text().splitlines() if r and not r.startswith("#")][1:]
     taken = {tuple(r.split("\t")[2:4]) for r in existing}
-    next_id = max((int(r.split("\t")[0][1:]) for r in existing), default=0) + 1
+
+    # Numbers of rows that left the table are never given out again.
+    used = [r.split("\t")[0] for r in existing]
+    removed = args.table.with_name("removed.tsv")
+    if removed.exists():
+        used += [r.split("\t")[0] for r in removed.read_text().splitlines()[1:] if r]
+    next_id = max((int(ident[1:]) for ident in used), default=0) + 1
     for kind, files in (("control", args.control), ("datapath", args.datapath)):
         if args.kind not in ("both", kind):
             continue

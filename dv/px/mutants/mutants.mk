@@ -20,14 +20,27 @@ PX_MUTANT_TESTS := rtl/px/sl_px_timing.sv=px-unit-timing rtl/px/timing=px-unit-t
 PX_MUTANT_SEED := shoreline-px
 PX_MUTANT_JOBS ?= 2
 PX_MUTANT_WORK := $(BUILD)/px/mutants
+# Every copy builds its testbench once and runs it for a few seconds, so the
+# C++ is compiled without optimization to save most of the compile time.
+PX_MUTANT_MAKE_VARS := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
 # The proofs cut the memory macros, so none holds a macro array.
 PX_MUTANT_MACROS := fakeram7_256x32 fakeram_256x128 fakeram7_64x256
 
-.PHONY: px-mutants-draw px-mutants
+.PHONY: px-mutants-draw px-mutants-redraw px-mutants
 
 px-mutants-draw:
 	python3 dv/mutants/draw.py --control $(PX_MUTANT_CONTROL) --datapath $(PX_MUTANT_DATAPATH) \
 		--count 30 --seed $(PX_MUTANT_SEED) --table dv/px/mutants/mutants.tsv --test $(PX_MUTANT_TESTS)
+
+# A row whose line is gone or that does not build leaves the table with its
+# reason in removed.tsv, and a later draw of its class replaces it.
+PX_REDRAW_KIND ?= control
+PX_REDRAW_COUNT ?= 2
+PX_REDRAW_SEED ?= shoreline-px-redraw-1
+px-mutants-redraw:
+	python3 dv/mutants/draw.py --control $(PX_MUTANT_CONTROL) --datapath $(PX_MUTANT_DATAPATH) \
+		--count $(PX_REDRAW_COUNT) --kind $(PX_REDRAW_KIND) --seed $(PX_REDRAW_SEED) \
+		--table dv/px/mutants/mutants.tsv --test $(PX_MUTANT_TESTS)
 
 # Every survivor that is not waived goes on to the equivalence check, and
 # the target fails on any row that is neither killed, proved nor waived.
@@ -36,7 +49,7 @@ px-mutants-draw:
 px-mutants:
 	@rm -f $(PX_MUTANT_WORK)/survivors.txt
 	python3 dv/mutants/run.py --table dv/px/mutants/mutants.tsv --work $(PX_MUTANT_WORK) \
-		--jobs $(PX_MUTANT_JOBS) --survivors $(PX_MUTANT_WORK)/survivors.txt
+		--jobs $(PX_MUTANT_JOBS) --survivors $(PX_MUTANT_WORK)/survivors.txt --make-vars $(PX_MUTANT_MAKE_VARS)
 	python3 dv/mutants/prove.py --table dv/px/mutants/mutants.tsv --work $(PX_MUTANT_WORK)/eqy \
 		--common $(PX_F) $(PX_SIM_F) --survivors $(PX_MUTANT_WORK)/survivors.txt \
 		--jobs $(PX_MUTANT_JOBS) --slang-flags=-Wno-error=index-oob --cut $(PX_MUTANT_MACROS)
