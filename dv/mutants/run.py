@@ -34,18 +34,20 @@ def run_row(row, root, work, timeout, make_vars=()):
         elif source.exists():
             shutil.copy2(source, copy / item)
 
-    target = copy / file_name
-    lines = target.read_text().splitlines(keepends=True)
-    index = int(line) - 1
-    if index >= len(lines) or lines[index].strip() != old:
-        # The line may have moved; it is still the mutant if its text is unique.
-        matches = [i for i, text in enumerate(lines) if text.strip() == old]
-        if len(matches) != 1:
-            return "line-gone"
-        index = matches[0]
-    indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
-    lines[index] = indent + new + "\n"
-    target.write_text("".join(lines))
+    # A baseline row has no file and runs its test on the unchanged copy.
+    if file_name:
+        target = copy / file_name
+        lines = target.read_text().splitlines(keepends=True)
+        index = int(line) - 1
+        if index >= len(lines) or lines[index].strip() != old:
+            # The line may have moved; it is still the mutant if its text is unique.
+            matches = [i for i, text in enumerate(lines) if text.strip() == old]
+            if len(matches) != 1:
+                return "line-gone"
+            index = matches[0]
+        indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
+        lines[index] = indent + new + "\n"
+        target.write_text("".join(lines))
 
     command = ["make", "--no-print-directory", "BUILD=build", *make_vars] + test.split()
     try:
@@ -71,6 +73,7 @@ def main():
     parser.add_argument("--jobs", type=int, default=4)
     parser.add_argument("--survivors", type=pathlib.Path, help="hand unwaived survivors on to prove.py")
     parser.add_argument("--make-vars", nargs="*", default=[], help="variables for the make of every row")
+    parser.add_argument("--baseline", action="store_true", help="first run every named test unchanged")
     args = parser.parse_args()
 
     root = pathlib.Path.cwd()
@@ -85,15 +88,33 @@ def main():
 
     selected = [row for row in rows if not args.only or row[0] in args.only]
 
+    # The most used testbench is usually the largest, so its rows start first
+    # and no long build is left for the end.
+    uses = {}
+    for row in selected:
+        uses[row[7]] = uses.get(row[7], 0) + 1
+    selected.sort(key=lambda row: -uses[row[7]])
+    baselines = []
+    if args.baseline:
+        baselines = [(f"baseline-{test}", "", "", "", "", "", "", test)
+                     for test in sorted(uses, key=lambda test: -uses[test]) if test.strip()]
+
     def evaluate(row):
         if not row[7].strip():
             return row[0], "no-test"
         return row[0], run_row(row, root, args.work, args.timeout, args.make_vars)
 
     results = []
+    failed_baselines = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for ident, result in pool.map(evaluate, selected):
-            results.append((ident, result))
+        for ident, result in pool.map(evaluate, baselines + selected):
+            if ident.startswith("baseline-"):
+                # An unchanged copy must pass, or every kill of its test is void.
+                result = {"survived": "pass", "killed": "fail"}.get(result, result)
+                if result != "pass":
+                    failed_baselines.append((ident, result))
+            else:
+                results.append((ident, result))
             print(f"{ident} {result}", flush=True)
 
     claimed = set()
@@ -118,10 +139,12 @@ def main():
           f"{len(bad)} not killed")
     for ident, result in bad:
         print(f"  {ident}: {result}")
+    for ident, result in failed_baselines:
+        print(f"  {ident}: {result}")
     if len(waived) > 2:
         print("more than two waived mutants")
         return 1
-    return 1 if bad else 0
+    return 1 if bad or failed_baselines else 0
 
 
 if __name__ == "__main__":

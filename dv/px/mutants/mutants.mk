@@ -49,7 +49,8 @@ px-mutants-redraw:
 px-mutants:
 	@rm -f $(PX_MUTANT_WORK)/survivors.txt
 	python3 dv/mutants/run.py --table dv/px/mutants/mutants.tsv --work $(PX_MUTANT_WORK) \
-		--jobs $(PX_MUTANT_JOBS) --survivors $(PX_MUTANT_WORK)/survivors.txt --make-vars $(PX_MUTANT_MAKE_VARS)
+		--jobs $(PX_MUTANT_JOBS) --survivors $(PX_MUTANT_WORK)/survivors.txt --baseline \
+		--make-vars $(PX_MUTANT_MAKE_VARS)
 	python3 dv/mutants/prove.py --table dv/px/mutants/mutants.tsv --work $(PX_MUTANT_WORK)/eqy \
 		--common $(PX_F) $(PX_SIM_F) --survivors $(PX_MUTANT_WORK)/survivors.txt \
 		--jobs $(PX_MUTANT_JOBS) --slang-flags=-Wno-error=index-oob --cut $(PX_MUTANT_MACROS)
