@@ -34,7 +34,8 @@ PART_fi := fi-ci FI_BUILD_JOBS=4
 PART_px := px-lint px-elab px-regs-check -j 2 px-unit px-top-test PX_TOP_JOBS=3
 PART_pxformal := -j 2 px-formal
 PART_pxcheck := -j 2 px-coverage px-fi-ci
-CI_LANES := checks formal+pxformal unit+coverage top+fi mutants px pxcheck
+PART_pxmutants := px-mutants PX_MUTANT_JOBS=3
+CI_LANES := checks formal+pxformal unit+coverage top+fi mutants px pxcheck pxmutants
 TEST_LANES := tables unit top px
 
 define run_lanes
