@@ -6,10 +6,10 @@ links, ``out_strobe``, ``ts`` and ``busy`` with an unflipped run of the same
 stimulus. The unflipped run is driven by the top-level harness and scored
 against the reference model, so the campaign judges the flipped block
 against a run that is itself checked. The target is the Upsets section of
-the interface specification: a single flip in triplicated or ECC-protected
-state loses, duplicates, reorders or corrupts no event or hit and moves
-none of ``out_strobe``, ``ts`` and ``busy``, and a flip in a datapath flop
-spoils at most one event.
+the interface specification, applied to every flop of the block. No single
+flip moves ``out_strobe`` or ``ts``. A flip in triplicated or ECC-protected
+state changes no event and does not move ``busy``. A flip in a datapath
+flop spoils at most one event and delays or skips no other.
 
 The method is the one of the autoencoder campaign (Fault injection):
 flops listed from Verilator's elaborated tree, an unflipped run with
@@ -180,20 +180,27 @@ on until both stand between events. The two lists are aligned by content
   in another crossing.
 
 A word that turns into a trailer splits its event in two, and the second
-part has no header. Such a part is counted with the event it came from.
-The number of changed events is the larger of the lost events and the
-extra events with a header, or one if only headerless parts were added.
+part has no header. Such a part is taken with the event it came from. The
+number of changed events is the larger of the lost events and the extra
+events with a header, or one if only headerless parts were added. An event
+is spoiled when it is changed or moved.
 
-A flip is a miss when:
+The rule is judged per flop class. A flip is a miss when:
 
-- a triplicated or ECC flop changed or moved any event, or changed
-  ``out_strobe``, ``busy`` or ``ts`` in any cycle of the replay;
-- a datapath flop changed more than one event.
+- any flop moved ``out_strobe`` or ``ts`` in any cycle of the replay;
+- a triplicated or ECC flop changed or moved an event, or moved ``busy``;
+- a datapath flop spoiled more than one event.
+
+For a datapath flip, the words that a spoiled event sends after a false
+trailer still count with that event, but a later event that they hold back
+out of its own crossings is spoiled too. An event of another trigger that
+is delayed, skipped or changed is therefore a miss, even when it arrives
+intact.
 
 The summary also reports, without judging them, flips that changed
-``hit_ready`` or ``sda_oe``, datapath flips that moved events,
-``out_strobe``, ``busy`` or ``ts``, flips whose state still differed at the end of the watch, and
-flips counted by counters 28 to 37. The summary fails when the harness
+``hit_ready`` or ``sda_oe``, datapath flips that moved ``busy``, flips
+whose state still differed at the end of the watch, and flips counted by
+counters 28 to 37. The summary fails when the harness
 did not pass the unflipped run, when a self-test failed, when a worker
 is missing or a flip did not run, and on a flip line it cannot parse. A miss
 listed in ``dv/px/known_failures.tsv`` as ``px-fi-ci:<stimulus>:<flop>``
@@ -214,7 +221,9 @@ failure stops the campaign.
 - Link words changed by hand must be counted as the rules say: an event
   number changed is one changed event, a hit word turned into a trailer is
   one changed event, an event replaced by IDLE words is one lost event,
-  and an event sent one crossing late is one moved event.
+  and an event sent one crossing late is one moved event, which is a miss
+  for protected state only. An event changed together with a later event
+  sent one crossing late must be a datapath miss.
 
 Results
 -------

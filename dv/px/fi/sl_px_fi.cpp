@@ -198,6 +198,7 @@ struct FlopTable {
   std::array<std::vector<size_t>, kNumPools> pools;
   std::array<uint64_t, kNumPools> pool_bits{};
   const Flop* counters[3] = {nullptr, nullptr, nullptr};
+  const Flop* errors[3] = {nullptr, nullptr, nullptr};
   std::vector<const Flop*> ts_copies;
 };
 
@@ -259,6 +260,7 @@ bool enumerate(VerilatedContext& context, const std::string& list, FlopTable* ta
       const std::string copy = ".g_copy[" + std::to_string(k) + "].copy_q";
       if (flop.name == "sl_px_top.u_slow_ctrl.u_counters.u_count" + copy) table->counters[k] = &flop;
       if (flop.name == "sl_px_top.u_timing.u_count.u_ts" + copy) table->ts_copies.push_back(&flop);
+      if (flop.name == "sl_px_top.u_slow_ctrl.u_regfile.u_error" + copy) table->errors[k] = &flop;
     }
   }
   for (int p = 0; p < kNumPools; p++) {
@@ -267,8 +269,9 @@ bool enumerate(VerilatedContext& context, const std::string& list, FlopTable* ta
       return false;
     }
   }
-  if (!table->counters[0] || !table->counters[1] || !table->counters[2] || table->ts_copies.size() != 3) {
-    *error = "the counter or ts copies are not in the flop list";
+  if (!table->counters[0] || !table->counters[1] || !table->counters[2] || table->ts_copies.size() != 3 ||
+      !table->errors[0] || !table->errors[1] || !table->errors[2] || table->errors[0]->bits > 64) {
+    *error = "the counter, ERROR or ts copies are not in the flop list";
     return false;
   }
   return true;
@@ -335,6 +338,17 @@ std::array<uint32_t, kCounters> counters_of(const FlopTable& table, const std::v
       for (const Flop* copy : table.counters) votes += bit_of(snap.data() + copy->offset, *copy, 16 * i + bit);
       if (votes >= 2) value[i] |= 1u << bit;
     }
+  }
+  return value;
+}
+
+// Voted ERROR register of a snapshot
+uint64_t errors_of(const FlopTable& table, const std::vector<uint8_t>& snap) {
+  uint64_t value = 0;
+  for (int bit = 0; bit < table.errors[0]->bits; bit++) {
+    int votes = 0;
+    for (const Flop* copy : table.errors) votes += bit_of(snap.data() + copy->offset, *copy, bit);
+    if (votes >= 2) value |= uint64_t(1) << bit;
   }
   return value;
 }
@@ -691,10 +705,13 @@ struct Result {
   std::string latent;
   bool unread = false;  // the difference left is in macro words not read before the end of the watch
   std::vector<Strobe> strobes;
-  int64_t slip_cycle = -1;  // first cycle with out_strobe, busy or ts different
+  int64_t slip_cycle = -1;  // first cycle with out_strobe or ts different
   std::string slip;
+  int64_t busy_cycle = -1;
+  std::string busy;
   int64_t ready_cycle = -1;
   int64_t sda_cycle = -1;
+  uint64_t error_set = 0;  // ERROR bits set in the flipped run only, at a checkpoint
   std::array<int64_t, kCounters> delta{};
 };
 
@@ -713,7 +730,29 @@ struct Difference {
     const int headed = extra - bare;
     return std::max(lost, headed) + (lost == 0 && headed == 0 && bare > 0 ? 1 : 0);
   }
+  // Events not sent intact in their own crossings
+  int spoiled() const { return events() + moved; }
 };
+
+// VERDICT
+// No flip may move out_strobe or ts. A triplicated or ECC flip changes or
+// moves no event and leaves busy alone. A datapath flip may spoil one event,
+// and every other event must leave intact in its own crossings, so a
+// headerless part after a false trailer is taken with the event it split
+// but cannot hide a later event that it delayed.
+std::vector<std::string> judge(Kind kind, const Difference& difference, bool slipped, bool busy, bool error) {
+  std::vector<std::string> causes;
+  if (slipped) causes.push_back("out_strobe or ts moved");
+  if (error) causes.push_back("ERROR bit set");
+  if (kind == Kind::kTmr || kind == Kind::kEcc) {
+    if (difference.events() > 0) causes.push_back("event changed");
+    if (difference.moved > 0) causes.push_back("event moved");
+    if (busy) causes.push_back("busy moved");
+  } else if (difference.spoiled() > 1) {
+    causes.push_back("another event delayed, skipped or changed");
+  }
+  return causes;
+}
 
 struct Region {
   std::string label;
@@ -814,6 +853,7 @@ struct Campaign {
         const auto seen = counters_of(table, snap);
         const auto expected = counters_of(table, point.snap);
         for (int i = 0; i < kCounters; i++) result.delta[i] = int64_t(seen[i]) - int64_t(expected[i]);
+        result.error_set |= errors_of(table, snap) & ~errors_of(table, point.snap);
         std::string differs = state_difference(table, snap, point.snap);
         const bool drains = next == golden_next;
         if (differs.empty() && !drains) differs = "drain handshakes";
@@ -841,14 +881,17 @@ struct Campaign {
       // Outputs of the previous edge
       const CycleOut expected = g.outputs[cycle];
       const CycleOut seen = outputs_of(top);
-      const bool slipped = seen.ts != expected.ts || ((seen.flags ^ expected.flags) & (kOutStrobe | kOutBusy));
+      const bool slipped = seen.ts != expected.ts || ((seen.flags ^ expected.flags) & kOutStrobe);
       if (result.slip_cycle < 0 && slipped) {
         result.slip_cycle = cycle;
         char text[96];
-        snprintf(text, sizeof text, "out_strobe %d/%d busy %d/%d ts %d/%d", expected.flags & kOutStrobe ? 1 : 0,
-                 seen.flags & kOutStrobe ? 1 : 0, expected.flags & kOutBusy ? 1 : 0, seen.flags & kOutBusy ? 1 : 0,
-                 expected.ts, seen.ts);
+        snprintf(text, sizeof text, "out_strobe %d/%d ts %d/%d", expected.flags & kOutStrobe ? 1 : 0,
+                 seen.flags & kOutStrobe ? 1 : 0, expected.ts, seen.ts);
         result.slip = text;
+      }
+      if (result.busy_cycle < 0 && ((seen.flags ^ expected.flags) & kOutBusy)) {
+        result.busy_cycle = cycle;
+        result.busy = std::string("busy ") + (expected.flags & kOutBusy ? "1/0" : "0/1");
       }
       if (result.ready_cycle < 0 && seen.ready != expected.ready) result.ready_cycle = cycle;
       if (result.sda_cycle < 0 && ((seen.flags ^ expected.flags) & kOutSdaOe)) result.sda_cycle = cycle;
@@ -1023,10 +1066,12 @@ bool self_test(Campaign& campaign) {
     std::string seen;
     if (!result.converged) seen += ", " + result.latent + " differs";
     if (result.slip_cycle >= 0) seen += ", " + result.slip + " at " + campaign.where(result.slip_cycle);
+    if (result.busy_cycle >= 0) seen += ", " + result.busy + " at " + campaign.where(result.busy_cycle);
     if (result.ready_cycle >= 0) seen += ", hit_ready differs at " + campaign.where(result.ready_cycle);
     if (result.sda_cycle >= 0) seen += ", sda_oe differs at " + campaign.where(result.sda_cycle);
     if (difference.events() > 0) seen += ", " + std::to_string(difference.events()) + " events differ";
     if (result.delta != std::array<int64_t, kCounters>{}) seen += ", counters differ";
+    if (result.error_set) seen += ", ERROR bits differ";
     report(seen.empty(), "replay without a flip in " + region.label + " matches the unflipped run" + seen);
   }
 
@@ -1036,7 +1081,8 @@ bool self_test(Campaign& campaign) {
   for (const Flop* copy : campaign.table.ts_copies)
     ts.bits.push_back({static_cast<size_t>(copy - campaign.table.flops.data()), 0});
   const Result moved = campaign.run(ts);
-  report(moved.slip_cycle >= 0, "bit 0 flipped in all three ts copies moves ts (" + moved.slip + ")");
+  report(moved.slip_cycle >= 0 && !judge(Kind::kTmr, Difference{}, true, false, false).empty(),
+         "bit 0 flipped in all three ts copies moves ts (" + moved.slip + ")");
 
   // Two bits of a hit-memory word that is read make a double error, which
   // must show in an event. Up to 16 of the reads are tried.
@@ -1062,24 +1108,33 @@ bool self_test(Campaign& campaign) {
   auto idle_after = [](const Strobe& strobe, int from) {
     return std::all_of(strobe.words.begin() + from, strobe.words.end(), [](uint32_t w) { return w == kIdleWord; });
   };
+  auto standalone = [&](size_t from, size_t* first, size_t* end) {
+    for (size_t s = from; s + 2 < strobes.size(); s++) {
+      if (strobes[s].cycle < traffic.from || word_kind(strobes[s].words[0]) != kWordHeader) continue;
+      int last = -1;
+      size_t e = s;
+      for (; e + 1 < strobes.size() && last < 0; e++)
+        for (int j = 0; j < kLinks && last < 0; j++)
+          if (word_kind(strobes[e].words[j]) == kWordTrailer) last = j;
+      e--;
+      bool hits = false;
+      for (size_t k = s; k <= e; k++)
+        for (uint32_t word : strobes[k].words) hits = hits || word_kind(word) == kWordHit;
+      if (hits && last >= 0 && e + 1 < strobes.size() && idle_after(strobes[e], last + 1) &&
+          idle_after(strobes[e + 1], 0)) {
+        *first = s;
+        *end = e;
+        return true;
+      }
+    }
+    return false;
+  };
   size_t s = 0;
   size_t e = 0;
-  for (; s + 2 < strobes.size(); s++) {
-    if (strobes[s].cycle < traffic.from || word_kind(strobes[s].words[0]) != kWordHeader) continue;
-    int last = -1;
-    for (e = s; e + 1 < strobes.size() && last < 0; e++)
-      for (int j = 0; j < kLinks && last < 0; j++)
-        if (word_kind(strobes[e].words[j]) == kWordTrailer) last = j;
-    e--;
-    bool hits = false;
-    for (size_t k = s; k <= e; k++)
-      for (uint32_t word : strobes[k].words) hits = hits || word_kind(word) == kWordHit;
-    if (hits && last >= 0 && e + 1 < strobes.size() && idle_after(strobes[e], last + 1) &&
-        idle_after(strobes[e + 1], 0))
-      break;
-  }
-  if (s + 2 >= strobes.size()) {
-    report(false, "an event in the traffic region for the planted differences");
+  size_t s2 = 0;
+  size_t e2 = 0;
+  if (!standalone(0, &s, &e) || !standalone(e + 1, &s2, &e2)) {
+    report(false, "two events in the traffic region for the planted differences");
     return false;
   }
   Result planted;
@@ -1112,7 +1167,19 @@ bool self_test(Campaign& campaign) {
   for (size_t k = planted.strobes.size() - 1; k > 0; k--) planted.strobes[k].words = planted.strobes[k - 1].words;
   planted.strobes.front().words.fill(kIdleWord);
   const Difference late = campaign.compare(planted);
-  report(late.events() == 0 && late.moved == 1, "an event sent one crossing late is one moved event");
+  report(late.events() == 0 && late.moved == 1 && judge(Kind::kDatapath, late, false, false, false).empty() &&
+             !judge(Kind::kEcc, late, false, false, false).empty(),
+         "an event sent one crossing late is one moved event, a miss for protected state only");
+
+  // The first event changed and a later one a crossing late
+  planted.to = strobes[e2 + 1].cycle + 1;
+  planted.strobes.assign(strobes.begin() + s, strobes.begin() + e2 + 2);
+  planted.strobes.front().words[0] ^= 1u << 12;
+  for (size_t k = e2 + 1 - s; k > s2 - s; k--) planted.strobes[k].words = planted.strobes[k - 1].words;
+  planted.strobes[s2 - s].words.fill(kIdleWord);
+  const Difference both = campaign.compare(planted);
+  report(both.events() == 1 && both.moved == 1 && !judge(Kind::kDatapath, both, false, false, false).empty(),
+         "an event changed and a later event sent late are a datapath miss");
   return ok;
 }
 
@@ -1296,12 +1363,8 @@ int run_campaign(int argc, char** argv) {
     const Flop& flop = campaign.table.flops[injection.bits[0].first];
     const Result result = campaign.run(injection);
     const Difference difference = campaign.compare(result);
-    const bool protected_state = flop.kind == Kind::kTmr || flop.kind == Kind::kEcc;
-    std::vector<std::string> found;
-    if (protected_state && difference.events() > 0) found.push_back("event changed");
-    if (protected_state && difference.moved > 0) found.push_back("event moved");
-    if (protected_state && result.slip_cycle >= 0) found.push_back("slip");
-    if (!protected_state && difference.events() > 1) found.push_back("more than one event changed");
+    const std::vector<std::string> found =
+        judge(flop.kind, difference, result.slip_cycle >= 0, result.busy_cycle >= 0, result.error_set != 0);
     std::string causes;
     for (const std::string& cause : found) causes += (causes.empty() ? "" : ", ") + cause;
     int64_t counted = 0;
@@ -1310,10 +1373,11 @@ int run_campaign(int argc, char** argv) {
     const Region& region = campaign.regions[injection.region];
     flips++;
     misses += causes.empty() ? 0 : 1;
-    std::printf("FLIP %d|%s|%s|%s|%s|%s|%s|%d|%d|%d|%d|%d|%d|%d|%" PRId64 "|%d\n", index, kind_name(flop.kind),
-                flop.group.c_str(), region.label.c_str(), injection.aimed ? "read" : "uniform", bit.c_str(),
-                campaign.where(injection.cycle).c_str(), difference.events(), difference.moved,
-                result.slip_cycle >= 0 ? 1 : 0, result.ready_cycle >= 0 ? 1 : 0, result.sda_cycle >= 0 ? 1 : 0,
+    std::printf("FLIP %d|%s|%s|%s|%s|%s|%s|%d|%d|%d|%d|%d|%d|%d|%d|%d|%" PRId64 "|%d\n", index,
+                kind_name(flop.kind), flop.group.c_str(), region.label.c_str(), injection.aimed ? "read" : "uniform",
+                bit.c_str(), campaign.where(injection.cycle).c_str(), difference.events(), difference.moved,
+                result.slip_cycle >= 0 ? 1 : 0, result.busy_cycle >= 0 ? 1 : 0, result.error_set ? 1 : 0,
+                result.ready_cycle >= 0 ? 1 : 0, result.sda_cycle >= 0 ? 1 : 0,
                 result.latent.empty() ? 0 : 1, result.converged ? 1 : 0, counted, causes.empty() ? 0 : 1);
     if (!causes.empty()) {
       std::string text = "MISS [" + causes + "] " + options.stimulus + ": " + bit + " (" + flop.group + ") at " +
@@ -1325,6 +1389,13 @@ int run_campaign(int argc, char** argv) {
       if (difference.moved > 0) text += " moved: " + difference.moved_text + ";";
       if (result.slip_cycle >= 0)
         text += " " + result.slip + " (golden/flipped) at " + campaign.where(result.slip_cycle) + ";";
+      if (result.busy_cycle >= 0)
+        text += " " + result.busy + " (golden/flipped) at " + campaign.where(result.busy_cycle) + ";";
+      if (result.error_set) {
+        char set[48];
+        snprintf(set, sizeof set, " ERROR bits 0x%" PRIX64 " of the register copies set;", result.error_set);
+        text += set;
+      }
       text += " " + std::to_string(difference.lost) + " lost, " + std::to_string(difference.extra) + " extra (" +
               std::to_string(difference.bare) + " without a header), " + std::to_string(difference.moved) + " moved";
       if (!result.latent.empty()) text += "; " + result.latent + " still differs";
