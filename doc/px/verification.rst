@@ -48,6 +48,16 @@ with two flipped bits empties the event and sets ``MEM_ERROR``, with BX
 label 4,095 if it is the row of ``t``, and counts in counter 31 per capture
 that reads it (counter 30 for one bit).
 
+A count entry or held closing count of crossing ``b`` with two flipped bits
+takes effect at the closing of ``b`` in crossing ``b + D + 1``, unless a
+RESYNC comes first. The model then marks ``b`` lost in that group, sets
+``ERROR.RESYNC_NEEDED`` and empties every event of the epoch whose window
+ends at or after ``b``, with ``MEM_ERROR`` set and the BX label and
+``HITS_LOST`` as usual. The closing and every later record of ``b`` read
+the entry, so counter 31 (or 30 for one bit) adds one to one plus the
+number of such records. Because the lost count keeps records of ``b`` from
+being freed, the group may be full up to that many records early.
+
 Outcomes the specification leaves open
 --------------------------------------
 
@@ -266,6 +276,19 @@ Each random test runs on seeds 1, 2 and 3.
        left open, and the event must keep its framing (hit count and CRC of
        the words sent) with the next event exact.
      - Readout, Trigger, Errors, Counters
+   * - ``count_error``
+     - ``L = 60``, ``W = 2``, ``D = 6``. Two bits are flipped in the count
+       entry of crossing ``b`` of group 3, where ``b`` carries the only
+       record taken on the group in its crossing. Triggers ask for a window
+       ending before ``b`` (exact), one holding ``b`` (no hits, ``MEM_ERROR``
+       and ``HITS_LOST``), one after ``b`` and one 100 crossings later (no
+       hits, ``MEM_ERROR``). ``ERROR.RESYNC_NEEDED`` must read set, still
+       set after a RESYNC, and clear after ``CLEAR_ERRORS``, and the first
+       event after the RESYNC must be exact. The same follows with two bits
+       flipped in the held closing count of group 5 in cycle 3 of the closing
+       crossing, and then one bit flipped in a count entry (event exact,
+       counter 30).
+     - Trigger, Errors, Register map
    * - ``queue_error``
      - Three events of 128 hits hold the head of the queue while two small
        entries wait behind them. One bit of each waiting entry is flipped in
@@ -329,6 +352,17 @@ Each random test runs on seeds 1, 2 and 3.
        contiguous.
      - Queue, skipped triggers and busy, Meeting requests, the hand-edited
        fault that queues a trigger while a run waits
+   * - ``skip_head``
+     - ``L = 100``, ``W = 4``, ``D = 8``, ``BUSY_LEVEL`` 32. 32 events of 64
+       hits fill the queue and about 170 triggers behind them are kept as skip
+       entries only. Two triggers after them are captured behind the last
+       skip entry, with records of group 0, whose memory is full by the time
+       the skip entries reach the head. Both captured events must hold
+       records that were surely accepted, a skip entry ahead of each must be
+       sent after it entered, and group 0 must count a full drop. A free
+       pointer that passed the captured events while a skip entry heads the
+       queue would let new records overwrite theirs before they are read.
+     - Queue, skipped triggers and busy, Acceptance rule 4
    * - ``scoreboard``
      - Self-test of the scoreboard, as above
      -

@@ -333,6 +333,7 @@ struct Kept {
 
 struct Lane {
   bool has_last = false;
+  int64_t leak = 0;             // records that a lost count keeps from being freed
   int64_t last = 0;             // u, absolute crossing
   std::vector<Kept> kept;       // accepted records, timestamp order
   std::vector<int64_t> sure_prefix{0};  // sure records among the first i
@@ -367,10 +368,17 @@ void Model::run_lanes(const Oracle& oracle) {
   // Placed faults
   std::map<int64_t, const Injection*> memory_faults;
   std::vector<const Injection*> row_faults;
+  std::vector<const Injection*> count_faults;
   for (const Injection& f : in_.injections) {
     if (f.target == FaultTarget::kHitMemory) memory_faults[f.record] = &f;
     else if (f.target == FaultTarget::kTableRow) row_faults.push_back(&f);
+    else if (f.target == FaultTarget::kCountEntry || f.target == FaultTarget::kHeldCount) count_faults.push_back(&f);
   }
+  counters_[kCntBufDouble].steps.clear();
+  counters_[kCntBufSingle].steps.clear();
+  error_sets_.erase(std::remove_if(error_sets_.begin(), error_sets_.end(),
+                                   [](const ErrorSet& e) { return e.bit == kErrorResyncNeeded; }),
+                    error_sets_.end());
 
   size_t next_record = 0;
   for (size_t e = 0; e < epochs_.size(); e++) {
@@ -389,6 +397,7 @@ void Model::run_lanes(const Oracle& oracle) {
     };
     std::vector<Holder> holders;
     size_t next_trigger = epoch.first_trigger;
+    int64_t count_lost = kNever;  // earliest crossing whose count was lost to a double error
 
     auto free_bounds = [&](int g, int64_t x) {
       const Lane& lane = lanes[g];
@@ -403,6 +412,34 @@ void Model::run_lanes(const Oracle& oracle) {
     };
 
     for (int64_t x = epoch.start; x < epoch.end; x++) {
+      // Count errors found at the closing of their crossing b, in crossing
+      // b + D + 1. A double error zeroes the count of b, marks b lost and
+      // keeps its records from being freed until the RESYNC. Every read of
+      // the entry counts, the closing and any update by a later record of b.
+      for (const Injection* f : count_faults) {
+        const int64_t b = f->row;
+        if (b < epoch.start || b >= epoch.end || f->crossing < epoch.start || f->crossing >= epoch.end) continue;
+        const int64_t closing = b + cfg.drain + 1;
+        if (closing != x && !(x == epoch.end - 1 && closing >= epoch.end)) continue;
+        int64_t updates = 0;
+        for (const Handshake& h : in_.records)
+          if (h.group == f->group && h.crossing >= f->crossing && h.crossing < closing &&
+              h.crossing - ((h.crossing % kTsModulus) - record_ts(h.record) + kTsModulus) % kTsModulus == b)
+            updates++;
+        const int index = f->bits >= 2 ? kCntBufDouble : kCntBufSingle;
+        if (closing >= epoch.end) {
+          counters_[index].add(f->crossing, epoch.end + 1, 0, updates);
+          continue;
+        }
+        counters_[index].add(f->crossing, closing + 2, 1, 1 + updates);
+        if (f->bits < 2) continue;
+        Lane& lane = lanes[f->group];
+        lane.lost[b] = 2;
+        lane.leak += lane.end(b).second - lane.end(b - 1).first;
+        count_lost = std::min(count_lost, b);
+        add_error(kErrorResyncNeeded, closing, closing + 2);
+      }
+
       // Capture of the trigger decoded in the previous crossing
       while (next_trigger < static_cast<size_t>(epoch.end_trigger) && triggers_[next_trigger].decode + 1 <= x) {
         Trigger& trigger = triggers_[next_trigger++];
@@ -412,6 +449,7 @@ void Model::run_lanes(const Oracle& oracle) {
         trigger.row_double = 0;
         trigger.label_lost = false;
         trigger.row_single = 0;
+        trigger.count_error = trigger.window + trigger.width - 1 >= count_lost;
         Holder holder;
         holder.capture = capture;
         holder.pop_lo = trigger.pop_lo;
@@ -474,7 +512,7 @@ void Model::run_lanes(const Oracle& oracle) {
         }
         auto [free_lo, free_hi] = free_bounds(g, x);
         int64_t used_min = lane.held_sure() - free_hi;
-        int64_t used_max = lane.held_all() - free_lo;
+        int64_t used_max = lane.held_all() - free_lo + lane.leak;
         int outcome;
         if (used_max < kMemWords) {
           outcome = 1;

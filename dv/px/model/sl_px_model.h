@@ -94,6 +94,7 @@ constexpr uint8_t kControlClearCounters = 0x02;
 constexpr uint8_t kControlClearErrors = 0x04;
 constexpr uint8_t kErrorConfigRefused = 0x01;
 constexpr uint8_t kErrorSkipOverflow = 0x02;
+constexpr uint8_t kErrorResyncNeeded = 0x04;
 constexpr uint8_t kErrorUnmapped = 0x80;
 
 // RUN CONFIGURATION
@@ -156,9 +157,9 @@ struct Access {
   uint8_t data = 0;
 };
 
-// Bits flipped by the testbench in a stored hit-memory word, BX table row
-// or trigger-queue entry
-enum class FaultTarget { kHitMemory, kTableRow, kQueueEntry };
+// Bits flipped by the testbench in a stored hit-memory word, BX table row,
+// trigger-queue entry, count entry or held closing count
+enum class FaultTarget { kHitMemory, kTableRow, kQueueEntry, kCountEntry, kHeldCount };
 
 struct Injection {
   FaultTarget target = FaultTarget::kHitMemory;
@@ -166,6 +167,7 @@ struct Injection {
   int64_t record = -1;   // hit memory: index of the handshake in Inputs::records
   int64_t row = -1;      // table: crossing whose row was hit
   int64_t trigger = -1;  // queue: decode crossing of the trigger whose entry was hit
+  int group = -1;        // count entry and held count
   int bits = 1;
 };
 
@@ -205,6 +207,7 @@ struct Trigger {
   int row_double = 0;             // rows of t - 1 and the window read with a double error
   bool label_lost = false;        // among them the row of t
   int row_single = 0;             // rows read with a single error
+  bool count_error = false;       // window ends at or after a count lost to a double error
   // Pop window of its queue entry, in crossings before whose capture the
   // entry may be gone, from the trailer seen on the links
   int64_t pop_lo = INT64_MAX / 4;

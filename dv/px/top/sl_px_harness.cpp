@@ -6,6 +6,7 @@
 #include <cstdarg>
 #include <cctype>
 #include <cstdio>
+#include <cstring>
 #include <set>
 
 #include "Vsl_px_top.h"
@@ -200,23 +201,33 @@ Harness::Harness(std::vector<Plan> plans, std::string name, uint64_t seed, int a
 // words are the hit memory, two banks per group, the 128-bit ones the BX
 // table and the 256-bit array of 64 words the trigger queue. Group and bank
 // are the first and last index in the scope name.
-bool Harness::find_macros(bool queue) {
+bool Harness::find_macros(bool queue, bool counts) {
   const VerilatedScopeNameMap* scopes = context_->scopeNameMap();
   if (!scopes) return false;
   for (const auto& [name, scope] : *scopes) {
     VerilatedVarNameMap* vars = scope->varsp();
     if (!vars) continue;
-    auto it = vars->find("mem");
+    std::vector<int> indices;
+    for (const char* p = name; *p; p++)
+      if (*p == '[') indices.push_back(atoi(p + 1));
+    const std::string path = name;
+    const bool count_array = path.size() > 15 && path.compare(path.size() - 15, 15, "u_count.u_array") == 0;
+    const bool count_unit = path.size() > 8 && path.compare(path.size() - 8, 8, ".u_count") == 0;
+    const char* leaf = count_array ? "mem_q" : count_unit ? "hold_q" : "mem";
+    auto it = vars->find(leaf);
     if (it == vars->end()) continue;
     const VerilatedVar& var = it->second;
     MacroArray array;
     array.name = name;
-    array.data = static_cast<uint32_t*>(var.datap());
-    array.words = static_cast<int>((var.entBits() + 31) / 32);
-    array.entries = var.elements(1);
-    std::vector<int> indices;
-    for (const char* p = name; *p; p++)
-      if (*p == '[') indices.push_back(atoi(p + 1));
+    array.data = static_cast<uint8_t*>(var.datap());
+    array.bits = static_cast<int>(var.entBits());
+    array.entries = var.udims() > 0 ? var.elements(1) : 1;
+    array.bytes = static_cast<int>(var.totalSize() / array.entries);
+    if (count_array || count_unit) {
+      if (indices.empty() || indices.front() >= kGroups || path.find("u_hit_in.") == std::string::npos) continue;
+      (count_array ? count_arrays_ : held_counts_)[indices.front()] = {array};
+      continue;
+    }
     if (var.entBits() == 256 && array.entries == 64) {
       queue_banks_.push_back(array);
       continue;
@@ -234,6 +245,8 @@ bool Harness::find_macros(bool queue) {
   for (const auto& banks : hit_banks_)
     if (banks.size() != 2 || !banks[0].data || !banks[1].data) return false;
   if (queue && queue_banks_.size() != 1) return false;
+  for (int g = 0; g < kGroups && counts; g++)
+    if (count_arrays_[g].size() != 1 || held_counts_[g].size() != 1) return false;
   return table_banks_.size() == 2 && table_banks_[0].data && table_banks_[1].data;
 }
 
@@ -243,6 +256,10 @@ std::vector<MacroArray>* Harness::macros_of(const Fault& fault) {
       return &hit_banks_[fault.group];
     case FaultTarget::kTableRow:
       return &table_banks_;
+    case FaultTarget::kCountEntry:
+      return &count_arrays_[fault.group];
+    case FaultTarget::kHeldCount:
+      return &held_counts_[fault.group];
     default:
       return &queue_banks_;
   }
@@ -282,12 +299,17 @@ bool Harness::run() {
   bool ok = true;
   bool faults = false;
   bool queue = false;
+  bool counts = false;
   for (const Plan& plan : plans_) {
     faults |= !plan.faults.empty();
-    for (const Fault& fault : plan.faults) queue |= fault.target == FaultTarget::kQueueEntry;
+    for (const Fault& fault : plan.faults) {
+      queue |= fault.target == FaultTarget::kQueueEntry;
+      counts |= fault.target == FaultTarget::kCountEntry || fault.target == FaultTarget::kHeldCount;
+    }
   }
-  if (faults && !find_macros(queue)) {
-    fail("the public mem arrays of the hit-memory, table or queue macros were not found, so no fault can be placed");
+  if (faults && !find_macros(queue, counts)) {
+    fail("the public arrays of the hit-memory, table or queue macros or of the count stores were not found, so no "
+         "fault can be placed");
     ok = false;
   }
   for (size_t s = 0; s < plans_.size() && ok; s++) ok = run_segment(s);
@@ -371,7 +393,7 @@ bool Harness::run_segment(size_t index) {
   counted.fill(-1);
 
   // Snapshots of the macros for the faults
-  std::vector<std::vector<uint32_t>> snapshots(plan.faults.size());
+  std::vector<std::vector<uint8_t>> snapshots(plan.faults.size());
 
   for (; cycle_ < end; cycle_++) {
     const int64_t t = cycle_ - c0;
@@ -439,22 +461,23 @@ bool Harness::run_segment(size_t index) {
       std::vector<MacroArray>& banks = *macros_of(fault);
       if (t == fault.watch * kSlotCycles) {
         for (const MacroArray& bank : banks)
-          snapshots[f].insert(snapshots[f].end(), bank.data, bank.data + bank.entries * bank.words);
+          snapshots[f].insert(snapshots[f].end(), bank.data, bank.data + bank.entries * bank.bytes);
       }
-      if (t != fault.at * kSlotCycles + 1) continue;
+      if (t != fault.at * kSlotCycles + fault.cycle) continue;
       std::vector<std::pair<size_t, int>> changed;
       std::vector<size_t> changed_at;  // offset of the entry in the snapshot
       size_t offset = 0;
       for (size_t b = 0; b < banks.size(); b++) {
         const MacroArray& bank = banks[b];
-        for (int e = 0; e < bank.entries; e++)
-          for (int w = 0; w < bank.words; w++)
-            if (snapshots[f][offset + e * bank.words + w] != bank.data[e * bank.words + w]) {
-              changed.push_back({b, e});
-              changed_at.push_back(offset + static_cast<size_t>(e * bank.words));
-              break;
-            }
-        offset += static_cast<size_t>(bank.entries * bank.words);
+        for (int e = 0; e < bank.entries; e++) {
+          const size_t at = offset + static_cast<size_t>(e * bank.bytes);
+          if (fault.target == FaultTarget::kHeldCount ||
+              std::memcmp(snapshots[f].data() + at, bank.data + e * bank.bytes, bank.bytes) != 0) {
+            changed.push_back({b, e});
+            changed_at.push_back(at);
+          }
+        }
+        offset += static_cast<size_t>(bank.entries * bank.bytes);
       }
       Injection injection;
       injection.target = fault.target;
@@ -464,6 +487,7 @@ bool Harness::run_segment(size_t index) {
       } else {
         injection.row = fault.row;
       }
+      if (fault.target == FaultTarget::kCountEntry || fault.target == FaultTarget::kHeldCount) injection.group = fault.group;
       injection.bits = static_cast<int>(fault.bits.size());
       std::vector<int64_t> records;
       for (size_t i = 0; i < in.records.size(); i++)
@@ -478,19 +502,29 @@ bool Harness::run_segment(size_t index) {
         injection.record = records[0];
       }
       if (changed.size() != 1) {
-        fail(text_of("fault %zu: %zu macro entries changed in crossings %" PRId64 " to %" PRId64
-                     ", expected one, so the fault was not placed",
-                     f, changed.size(), fault.watch, fault.at));
+        std::string entries;
+        for (size_t i = 0; i < changed.size() && i < 4; i++) {
+          const MacroArray& bank = banks[changed[i].first];
+          entries += text_of(" %d:", changed[i].second);
+          for (int byte = bank.bytes - 1; byte >= 0; byte--)
+            entries += text_of("%02X", snapshots[f][changed_at[i] + static_cast<size_t>(byte)]);
+          entries += "->";
+          for (int byte = bank.bytes - 1; byte >= 0; byte--)
+            entries += text_of("%02X", bank.data[changed[i].second * bank.bytes + byte]);
+        }
+        fail(text_of("fault %zu: %zu entries changed in crossings %" PRId64 " to %" PRId64
+                     ", expected one, so the fault was not placed (%s)",
+                     f, changed.size(), fault.watch, fault.at, entries.c_str()));
         continue;
       }
       MacroArray& bank = banks[changed[0].first];
-      uint32_t* word = bank.data + changed[0].second * bank.words;
+      uint8_t* word = bank.data + changed[0].second * bank.bytes;
       std::vector<int> flips = fault.bits;
       if (fault.target == FaultTarget::kQueueEntry) {
-        const uint32_t* before = snapshots[f].data() + changed_at[0];
+        const uint8_t* before = snapshots[f].data() + changed_at[0];
         std::vector<int> raised;
-        for (int bit = 0; bit < 32 * bank.words; bit++)
-          if ((word[bit / 32] >> (bit % 32) & 1) && !(before[bit / 32] >> (bit % 32) & 1)) raised.push_back(bit);
+        for (int bit = 0; bit < bank.bits; bit++)
+          if ((word[bit / 8] >> (bit % 8) & 1) && !(before[bit / 8] >> (bit % 8) & 1)) raised.push_back(bit);
         if (raised.size() < fault.bits.size()) {
           fail(text_of("fault %zu: the queue write raised %zu bits, fewer than the %zu to flip", f, raised.size(),
                        fault.bits.size()));
@@ -498,7 +532,7 @@ bool Harness::run_segment(size_t index) {
         }
         for (int& bit : flips) bit = raised[static_cast<size_t>(bit) % raised.size()];
       }
-      for (int bit : flips) word[bit / 32] ^= 1u << (bit % 32);
+      for (int bit : flips) word[bit / 8] ^= static_cast<uint8_t>(1u << (bit % 8));
       in.injections.push_back(injection);
       std::string positions;
       for (int bit : flips) positions += (positions.empty() ? "" : ",") + std::to_string(bit);

@@ -108,11 +108,13 @@ class Matrix {
   size_t backlog(int group) const { return drains[group].size(); }
 };
 
-// FAULTS IN THE MACRO MODELS
+// FAULTS IN THE MACRO MODELS AND COUNT STORES
 // The stored word is found as the one entry of the group's hit-memory
-// macros, the table macros or the queue macro that changed between cycle 0
-// of `watch` and cycle 1 of `at`, where the bits are flipped. For the hit
-// memory the record is the one taken on the group in those crossings.
+// macros, the table macros, the queue macro or the group's count array that
+// changed between cycle 0 of `watch` and cycle `cycle` of `at`, where the
+// bits are flipped. The held closing count is one register, flipped in that
+// cycle whether it changed or not. For the hit memory the record is the one
+// taken on the group in those crossings.
 // A queue word may hold bits that no entry uses, so a queue fault flips
 // bits that the write raised from 0 to 1: entry n of `bits` picks the n-th
 // of them, counted from bit 0 and wrapping.
@@ -123,6 +125,7 @@ struct Fault {
   int64_t watch = 0;
   int64_t at = 0;
   std::vector<int> bits;  // positions flipped in the stored word
+  int cycle = 1;
 };
 
 // TEST PLAN OF ONE RESET SEGMENT
@@ -227,11 +230,12 @@ class FailureLog {
   std::map<std::string, int> per_kind_;
 };
 
-// MACRO MODELS REACHED THROUGH THE PUBLIC SCOPES
+// MACRO MODELS AND COUNT STORES REACHED THROUGH THE PUBLIC SCOPES
 struct MacroArray {
   std::string name;
-  uint32_t* data = nullptr;
-  int words = 0;    // 32-bit words per entry
+  uint8_t* data = nullptr;
+  int bytes = 0;  // per entry
+  int bits = 0;
   int entries = 0;
 };
 
@@ -245,7 +249,7 @@ class Harness {
  private:
   bool run_segment(size_t index);
   void fail(const std::string& text);
-  bool find_macros(bool queue);
+  bool find_macros(bool queue, bool counts);
   std::vector<MacroArray>* macros_of(const Fault& fault);
 
   std::vector<Plan> plans_;
@@ -258,6 +262,8 @@ class Harness {
   std::array<std::vector<MacroArray>, kGroups> hit_banks_;  // by bank, address bit 8
   std::vector<MacroArray> table_banks_;
   std::vector<MacroArray> queue_banks_;
+  std::array<std::vector<MacroArray>, kGroups> count_arrays_;
+  std::array<std::vector<MacroArray>, kGroups> held_counts_;
 };
 
 // SCOREBOARD

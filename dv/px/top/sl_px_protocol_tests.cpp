@@ -448,12 +448,81 @@ std::vector<Plan> test_two_runs(uint64_t seed) {
   return {plan};
 }
 
+
+// SKIP ENTRY AT THE HEAD
+// 32 events of 64 hits fill the queue, and a stretch of triggers behind them
+// is kept as skip entries only. Two triggers after the stretch are captured
+// behind the last skip entry, with hits of group 0 whose memory is full by
+// then. While the skip entries are expanded at the head, a free pointer that
+// ran past the captured events would let new records of group 0 overwrite
+// theirs before they are read.
+std::vector<Plan> test_skip_head(uint64_t seed) {
+  Plan plan;
+  plan.strap = static_cast<uint8_t>(seed % 8);
+  RunConfig c = config(100, 4, 8);
+  c.busy_level = 32;
+  int64_t go = plan.configure(kFirstAccess, c);
+  const int64_t burst = go + 250;
+  const int64_t dense_from = burst - c.latency;
+  const int64_t dense_to = burst + kQueueDepth - c.latency + c.window;
+  const std::vector<int64_t> behind = {burst + 260, burst + 300 + static_cast<int64_t>(seed)};
+  const int64_t refill = behind[0] - c.latency;
+  const int64_t stop = burst + 760;
+  plan.traffic = [=](Matrix& m, int64_t x, int ts) {
+    if (x >= dense_from && x < dense_to)
+      for (int g = 0; g < 4; g++) m.cluster(g, ts, 4, 7);
+    else if (x >= refill && x < stop)
+      m.cluster(0, ts, 4, 7);
+  };
+  for (int64_t x = burst; x < burst + 200; x++) plan.command(x, kFcmdTrigger);
+  for (int64_t x : behind) plan.command(x, kFcmdTrigger);
+  finish(plan, stop + 40);
+
+  plan.checks.push_back([=](const Outcome& out, std::vector<std::string>& failures) {
+    const QueueResult& q = *out.queue;
+    const auto& triggers = out.model->triggers();
+    std::map<int, const SeenEvent*> seen;
+    for (const SeenEvent& ev : out.events)
+      if (ev.trigger >= 0) seen[ev.trigger] = &ev;
+    int reached = 0;
+    for (int64_t decode : behind) {
+      int k = -1;
+      for (size_t i = 0; i < triggers.size(); i++)
+        if (triggers[i].decode == decode) k = static_cast<int>(i);
+      bool sure = false;
+      for (const ExpectedHit& hit : k < 0 ? std::vector<ExpectedHit>{} : triggers[k].hits)
+        sure |= hit.state == HitState::kAccepted;
+      if (k < 0 || static_cast<size_t>(k) >= q.decided.size() || q.decided[k] != TriggerClass::kCaptured || !sure ||
+          !seen.count(k)) {
+        failures.push_back("the trigger of crossing " + std::to_string(decode) +
+                           " was not captured with records surely accepted");
+        continue;
+      }
+      // A skip entry that entered before it and was sent after it entered
+      for (size_t j = 0; j < triggers.size() && j < q.decided.size(); j++) {
+        if (q.decided[j] != TriggerClass::kSkipped || q.enter[j] < 0 || q.enter[j] >= q.enter[k] || !seen.count(j))
+          continue;
+        if (seen[j]->header_crossing > q.enter[k]) {
+          reached++;
+          break;
+        }
+      }
+    }
+    if (reached != static_cast<int>(behind.size()))
+      failures.push_back("a skip entry at the head with a captured event behind it was reached for " +
+                         std::to_string(reached) + " of " + std::to_string(behind.size()) + " triggers");
+    if (counter_read(out, kCntFull) < 1) failures.push_back("the memory of group 0 was never full");
+  });
+  expect_counter(plan, kCntSkipLost, 0, "no fifth run");
+  expect_no_loss(plan);
+  return {plan};
+}
 }  // namespace
 
 const std::map<std::string, std::function<std::vector<Plan>(uint64_t)>>& protocol_tests() {
   static const std::map<std::string, std::function<std::vector<Plan>(uint64_t)>> table = {
       {"free_order", test_free_order}, {"count_cycle7", test_count_cycle7}, {"start_window", test_start_window},
-      {"margin", test_margin},         {"two_runs", test_two_runs},
+      {"margin", test_margin},         {"two_runs", test_two_runs},     {"skip_head", test_skip_head},
   };
   return table;
 }

@@ -245,8 +245,8 @@ void Scorer::compare() {
       expected.push_back(header_word(t.number, kSkipBx));
       flags = kFlagSkipped;
       out_.skipped++;
-    } else if (t.row_double > 0) {
-      // A table row lost to a double error: no record is read
+    } else if (t.row_double > 0 || t.count_error) {
+      // A table row or a count lost to a double error: no record is read
       expected.push_back(header_word(t.number, t.label_lost ? kSkipBx : t.bx));
       flags = kFlagMemError;
       if (t.no_data) flags |= kFlagNoData;

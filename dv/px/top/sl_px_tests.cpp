@@ -1025,6 +1025,104 @@ std::vector<Plan> test_mem_error(uint64_t seed) {
   return {plan};
 }
 
+// COUNT ERRORS
+// A double error in the count entry of crossing b (group 3), then after a
+// RESYNC one in the held closing count of b (group 5), and after a second
+// RESYNC a single error in a count entry. From the closing of b until the
+// RESYNC every event whose window ends at or after b has no hits and
+// MEM_ERROR, and ERROR.RESYNC_NEEDED stays set until it is cleared.
+std::vector<Plan> test_count_error(uint64_t seed) {
+  Plan plan;
+  plan.strap = static_cast<uint8_t>(seed % 8);
+  RunConfig c = config(60, 2, 6);
+  const int64_t go = plan.configure(kFirstAccess, c);
+  Load load;
+  load.groups = 0xFF & ~(1 << 3) & ~(1 << 5);
+  load.from = go;
+  const int64_t flip = static_cast<int64_t>(seed % 3);
+
+  // Epoch of the count entry
+  const int64_t b1 = go + 40 + flip;
+  const std::vector<int64_t> first = {b1 - 4, b1 - 1, b1 + 2, b1 + 100};  // windows of the triggers
+  int op = plan.read(b1 + 200, kRegError, 1);
+  const int64_t resync1 = plan.done(op) + 4;
+  plan.command(resync1, kFcmdResync);
+
+  // Epoch of the held count. ERROR is read, cleared and read again first.
+  const int64_t after1 = resync1 + 70;  // window of a trigger after the RESYNC
+  op = plan.read(resync1 + 2, kRegError, 1);
+  op = plan.write(plan.done(op), kRegControl, {kControlClearErrors});
+  op = plan.read(plan.done(op), kRegError, 1);
+  const int64_t b2 = plan.done(op) + 20 + flip;
+  const std::vector<int64_t> second = {b2 - 1, b2 + 2};
+  op = plan.read(b2 + 100, kRegError, 1);
+  const int64_t resync2 = plan.done(op) + 4;
+  plan.command(resync2, kFcmdResync);
+
+  // Epoch of the single error
+  const int64_t b3 = resync2 + 40;
+  const int64_t end = b3 + c.latency + 60;
+  plan.write(b3 + c.latency + 10, kRegControl, {kControlClearErrors});
+
+  plan.traffic = [=](Matrix& m, int64_t x, int ts) {
+    background(m, x, ts, load);
+    auto put = [&](int group) { m.push(group, make_record(ts, 1, static_cast<int>(x % 512), group), 1); };
+    for (int64_t w : {b1 - 4, b1, b1 + 3, after1, b3}) if (x == w) put(3);
+    for (int64_t w : {b2 - 2, b2, b2 + 2, after1, b3}) if (x == w) put(5);
+  };
+  plan.faults.push_back({FaultTarget::kCountEntry, 3, b1, b1, b1 + 2, {0, 1}});
+  plan.faults.push_back({FaultTarget::kHeldCount, 5, b2, b2 + c.drain + 1, b2 + c.drain + 1, {0, 1}, 3});
+  plan.faults.push_back({FaultTarget::kCountEntry, 3, b3, b3, b3 + 2, {static_cast<int>(flip)}});
+  for (int64_t t : first) plan.command(t + c.latency, kFcmdTrigger);
+  plan.command(after1 + c.latency, kFcmdTrigger);
+  for (int64_t t : second) plan.command(t + c.latency, kFcmdTrigger);
+  plan.command(b3 + c.latency, kFcmdTrigger);
+  finish(plan, end);
+
+  expect(plan, [](const Outcome& out) { return out.seen->inputs.injections.size() == 3; }, "three faults placed");
+  auto event_of = [](const Outcome& out, int64_t decode) -> const SeenEvent* {
+    for (const SeenEvent& ev : out.events)
+      if (ev.trigger >= 0 && out.model->triggers()[ev.trigger].decode == decode && ev.complete) return &ev;
+    return nullptr;
+  };
+  auto expect_event = [&](int64_t t, int flags, bool hits, const std::string& what) {
+    plan.checks.push_back([=](const Outcome& out, std::vector<std::string>& failures) {
+      const SeenEvent* ev = event_of(out, t + c.latency);
+      if (!ev) {
+        failures.push_back("no event for the window of crossing " + std::to_string(t) + ": " + what);
+        return;
+      }
+      if (flags_of(*ev) != flags || ev->hits.empty() == hits)
+        failures.push_back("event " + std::to_string(number_of(*ev)) + " has flags " + flag_names(flags_of(*ev)) +
+                           " and " + std::to_string(ev->hits.size()) + " hits, expected " + flag_names(flags) +
+                           (hits ? " with hits" : " without hits") + ": " + what);
+    });
+  };
+  expect_event(first[0], 0, true, "window ends before b");
+  expect_event(first[1], kFlagMemError | kFlagHitsLost, false, "window holds b");
+  expect_event(first[2], kFlagMemError, false, "window after b");
+  expect_event(first[3], kFlagMemError, false, "100 crossings later");
+  expect_event(after1, 0, true, "after the RESYNC");
+  expect_event(second[0], kFlagMemError | kFlagHitsLost, false, "window holds b of the held count");
+  expect_event(second[1], kFlagMemError, false, "window after b of the held count");
+  expect_event(b3, 0, true, "single error in a count entry");
+  plan.checks.push_back([](const Outcome& out, std::vector<std::string>& failures) {
+    std::vector<int> errors;
+    for (const ReadByte& r : out.seen->reads)
+      if (r.addr == kRegError) errors.push_back(r.value & kErrorResyncNeeded ? 1 : 0);
+    const std::vector<int> expected = {1, 1, 0, 1, 0};
+    if (errors != expected) {
+      std::string text;
+      for (int e : errors) text += std::to_string(e);
+      failures.push_back("ERROR.RESYNC_NEEDED read as " + text + ", expected 11010 (set, kept by the RESYNC, cleared, "
+                         "set again, cleared)");
+    }
+  });
+  expect_counter_min(plan, kCntBufDouble, 2, "the closings of the two lost counts");
+  expect_counter_min(plan, kCntBufSingle, 1, "the corrected count entry");
+  return {plan};
+}
+
 // QUEUE ENTRY ERRORS
 // Three events of 128 hits hold the head of the queue while two small
 // entries wait behind them, each with one bit flipped in the queue macro.
@@ -1228,7 +1326,7 @@ const std::map<std::string, TestFn>& tests() {
       {"orbit", test_orbit},         {"fcmd", test_fcmd},           {"size_limit", test_size_limit},
       {"reset", test_reset},         {"registers", test_registers}, {"scoreboard", test_scoreboard},
       {"skip_resync", test_skip_resync}, {"orbit_resync", test_orbit_resync}, {"busy", test_busy},
-      {"quiet", test_quiet},         {"mem_error", test_mem_error}, {"queue_error", test_queue_error},
+      {"quiet", test_quiet},         {"mem_error", test_mem_error}, {"count_error", test_count_error}, {"queue_error", test_queue_error},
       {"resync_runs", test_resync_runs}, {"saturate", test_saturate},
   };
   return table;

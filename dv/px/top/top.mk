@@ -2,13 +2,13 @@
 PX_TOP_BUILD := $(BUILD)/px/top
 PX_TOP_SEEDS ?= 1 2 3
 PX_TOP_SEED ?= $(firstword $(PX_TOP_SEEDS))
-PX_TOP_SOURCES := $(abspath dv/px/top/sl_px_tests.cpp dv/px/top/sl_px_protocol_tests.cpp dv/px/top/sl_px_harness.cpp \
-	dv/px/top/sl_px_scoreboard.cpp dv/px/model/sl_px_model.cpp)
+PX_TOP_SOURCES := $(abspath dv/px/top/sl_px_public.vlt dv/px/top/sl_px_tests.cpp dv/px/top/sl_px_protocol_tests.cpp \
+	dv/px/top/sl_px_harness.cpp dv/px/top/sl_px_scoreboard.cpp dv/px/model/sl_px_model.cpp)
 PX_TOP_HEADERS := $(wildcard dv/px/top/*.h dv/px/model/*.h)
 PX_KNOWN_FAILURES := dv/px/known_failures.tsv
 # Longest first, so that no long run starts at the end.
 PX_TOP_TESTS ?= registers reference saturate orbit orbit_resync fcmd reset quiet latency size_limit busy skip_resync \
-	resync_runs full free_order scoreboard mem_error queue_error bursts resync margin two_runs smoke sustained \
+	resync_runs full skip_head free_order scoreboard mem_error count_error queue_error bursts resync margin two_runs smoke sustained \
 	no_data records start_window count_cycle7 model_self
 # model_self draws nothing, so it runs on the first seed only.
 PX_TOP_RUNS := $(foreach t,$(PX_TOP_TESTS),$(if $(filter model_self,$(t)),$(t)@$(PX_TOP_SEED),$(addprefix $(t)@,$(PX_TOP_SEEDS))))
