@@ -364,21 +364,22 @@ by reasoning, or a part not yet built.
   on the loaded machine and the final form of the target has not run end
   to end, so `px-mutants` is not part of CI.
 - A flip in the capture's datapath count of records to read (`load_q`) can
-  make one event read far too many records and delay up to 53 later events,
-  and in two of 20,000 flips it also moved `out_strobe`, `busy` or `ts`
-  (`px-fi-full`). A flip in a unit's event register can set the sticky
-  `ERROR.SKIP_OVERFLOW` falsely.
-- `px-fi-full` counts the words of a spoiled event that arrive after a
-  false trailer with that event, and does not count later events that are
-  intact but late as spoiled.
-- A double error in a count entry or in the held closing count leaves the
-  group's closing pointer wrong until the next RESYNC. SEC-DED covers single
-  errors only there.
+  make one event read far too many records and delay the events behind it
+  (53 of them in one `px-fi-ci` flip of the heavy stimulus), which the
+  upset rule counts as a miss. The miss is listed in
+  `dv/px/known_failures.tsv`. A flip in a unit's event register can set the
+  sticky `ERROR.SKIP_OVERFLOW` falsely.
+- The RTL does not yet follow the specified handling of a double error in a
+  count entry or in the held closing count. `count_error` fails on every
+  seed (events keep their hits without `MEM_ERROR`, and
+  `ERROR.RESYNC_NEEDED` is never set) and is listed in
+  `dv/px/known_failures.tsv`.
 - The hit memory's read-valid and bank-select flops are single copies, so a
   flip spoils one read.
 - The closing pointer against the reservation pointer is not proved. The
   free-pointer proof is bounded at 40 cycles and never reaches a skip entry
-  at the head with an entry behind it, which only simulation checks.
+  at the head with an entry behind it, which only simulation checks
+  (`skip_head`).
 - The Murphi models leave out BX labels, the size limit, SEC-DED, the mask,
   busy, the output FIFO, reset, upsets and configuration changes, and the
   cycle model covers one group without RESYNC.
