@@ -367,8 +367,12 @@ by reasoning, or a part not yet built.
   make one event read far too many records and delay the events behind it
   (53 of them in one `px-fi-ci` flip of the heavy stimulus), which the
   upset rule counts as a miss. The miss is listed in
-  `dv/px/known_failures.tsv`. A flip in a unit's event register can set the
-  sticky `ERROR.SKIP_OVERFLOW` falsely.
+  `dv/px/known_failures.tsv`.
+- A flip of the counter-27 bit of a unit's event register (`evt_q`) sets the
+  sticky `ERROR.SKIP_OVERFLOW` with no trigger lost, which the upset rule
+  counts as a miss (6 of the 2,000 flips of `px-fi-ci`, in five units). The
+  misses are listed in `dv/px/known_failures.tsv` by flop, so a miss in
+  another bit of the same register would also be taken as known.
 - The RTL does not yet follow the specified handling of a double error in a
   count entry or in the held closing count. `count_error` fails on every
   seed (events keep their hits without `MEM_ERROR`, and
