@@ -370,7 +370,7 @@ by reasoning, or a part not yet built.
   `dv/px/known_failures.tsv`.
 - A flip of the counter-27 bit of a unit's event register (`evt_q`) sets the
   sticky `ERROR.SKIP_OVERFLOW` with no trigger lost, which the upset rule
-  counts as a miss (6 of the 2,000 flips of `px-fi-ci`, in five units). The
+  counts as a miss (7 of the 2,000 flips of `px-fi-ci`, in five units). The
   misses are listed in `dv/px/known_failures.tsv` by flop, so a miss in
   another bit of the same register would also be taken as known.
 - The RTL does not yet follow the specified handling of a double error in a
