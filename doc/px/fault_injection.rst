@@ -7,7 +7,7 @@ stimulus. The unflipped run is driven by the top-level harness and scored
 against the reference model, so the campaign judges the flipped block
 against a run that is itself checked. The target is the Upsets section of
 the interface specification, applied to every flop of the block. No single
-flip moves ``out_strobe`` or ``ts``. A flip in triplicated or ECC-protected
+flip moves ``out_strobe`` or ``ts`` or sets an ``ERROR`` bit. A flip in triplicated or ECC-protected
 state changes no event and does not move ``busy``. A flip in a datapath
 flop spoils at most one event and delays or skips no other.
 
@@ -187,7 +187,9 @@ is spoiled when it is changed or moved.
 
 The rule is judged per flop class. A flip is a miss when:
 
-- any flop moved ``out_strobe`` or ``ts`` in any cycle of the replay;
+- any flop moved ``out_strobe`` or ``ts`` in any cycle of the replay, or
+  left a bit of the voted ``ERROR`` register set at a checkpoint where the
+  unflipped run had it clear;
 - a triplicated or ECC flop changed or moved an event, or moved ``busy``;
 - a datapath flop spoiled more than one event.
 
