@@ -285,7 +285,7 @@ Each random test runs on seeds 1, 2 and 3.
        hits, ``MEM_ERROR``). ``ERROR.RESYNC_NEEDED`` must read set, still
        set after a RESYNC, and clear after ``CLEAR_ERRORS``, and the first
        event after the RESYNC must be exact. The same follows with two bits
-       flipped in the held closing count of group 5 in cycle 3 of the closing
+       flipped in the held closing count of group 5 in cycle 4 of the closing
        crossing, and then one bit flipped in a count entry (event exact,
        counter 30).
      - Trigger, Errors, Register map

@@ -1071,7 +1071,7 @@ std::vector<Plan> test_count_error(uint64_t seed) {
     for (int64_t w : {b2 - 2, b2, b2 + 2, after1, b3}) if (x == w) put(5);
   };
   plan.faults.push_back({FaultTarget::kCountEntry, 3, b1, b1, b1 + 2, {0, 1}});
-  plan.faults.push_back({FaultTarget::kHeldCount, 5, b2, b2 + c.drain + 1, b2 + c.drain + 1, {0, 1}, 3});
+  plan.faults.push_back({FaultTarget::kHeldCount, 5, b2, b2 + c.drain + 1, b2 + c.drain + 1, {0, 1}, 4});
   plan.faults.push_back({FaultTarget::kCountEntry, 3, b3, b3, b3 + 2, {static_cast<int>(flip)}});
   for (int64_t t : first) plan.command(t + c.latency, kFcmdTrigger);
   plan.command(after1 + c.latency, kFcmdTrigger);
