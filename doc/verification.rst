@@ -209,7 +209,7 @@ change a code.
 Error budget
 ~~~~~~~~~~~~
 
-``make encoder-budget`` (outside CI, about 30 s) starts from the
+``make encoder-budget`` (outside CI, under a minute) starts from the
 floating-point encoder and applies the block's quantization one step at a
 time: the features as the block rounds and clamps them, then the rounded
 and clamped activations, then the rounded and clamped latents, which is the
