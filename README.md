@@ -364,19 +364,27 @@ by reasoning, or a part not yet built.
   the proof would likely settle M25 and M04. The test phase took 57 minutes
   on the loaded machine and the final form of the target has not run end
   to end, so `px-mutants` is not part of CI.
-- `px-fi-full` counts the words of a spoiled event that arrive after a
-  false trailer with that event, and does not count later events that are
-  intact but late as spoiled.
-- A double error in a count entry or in the held closing count is handled
-  by the lost-count rule of the specification (events emptied with
-  `MEM_ERROR` until RESYNC, `ERROR.RESYNC_NEEDED`). The unit testbenches of
-  the count array, the table and the trigger unit inject it, and no
-  top-level test does yet.
+- A flip in the capture's datapath count of records to read (`load_q`) can
+  make one event read far too many records and delay the events behind it
+  (53 of them in one `px-fi-ci` flip of the heavy stimulus), which the
+  upset rule counts as a miss. The miss is listed in
+  `dv/px/known_failures.tsv`.
+- A flip of the counter-27 bit of a unit's event register (`evt_q`) sets the
+  sticky `ERROR.SKIP_OVERFLOW` with no trigger lost, which the upset rule
+  counts as a miss (7 of the 2,000 flips of `px-fi-ci`, in five units). The
+  misses are listed in `dv/px/known_failures.tsv` by flop, so a miss in
+  another bit of the same register would also be taken as known.
+- The RTL does not yet follow the specified handling of a double error in a
+  count entry or in the held closing count. `count_error` fails on every
+  seed (events keep their hits without `MEM_ERROR`, and
+  `ERROR.RESYNC_NEEDED` is never set) and is listed in
+  `dv/px/known_failures.tsv`.
 - The hit memory's read-valid and bank-select flops are single copies, so a
   flip spoils one read.
 - The closing pointer against the reservation pointer is not proved. The
   free-pointer proof is bounded at 40 cycles and never reaches a skip entry
-  at the head with an entry behind it, which only simulation checks.
+  at the head with an entry behind it, which only simulation checks
+  (`skip_head`).
 - The Murphi models leave out BX labels, the size limit, SEC-DED, the mask,
   busy, the output FIFO, reset, upsets and configuration changes, and the
   cycle model covers one group without RESYNC.
