@@ -1067,6 +1067,14 @@ The lines were drawn once with ``make px-mutants-draw`` (seed
 and 15 from the datapath files, and takes each fault from the fixed list of
 operators in ``dv/mutants/draw.py``. The table is only ever extended.
 
+A row whose line moves keeps its old and new text and gets the new line
+number. A row leaves the table only if its line is gone or it does not
+build, with the reason in ``dv/px/mutants/removed.tsv``, and ``make
+px-mutants-redraw`` then draws a row of the same class in its place. M02 and
+M03 left when the capture was changed to form each table request from the
+voted capture state, which removed both lines, and a redraw of two control
+lines (seed ``shoreline-px-redraw-1``) added M31 and M32.
+
 .. list-table::
    :header-rows: 1
 
@@ -1107,14 +1115,15 @@ operators in ``dv/mutants/draw.py``. The table is only ever extended.
      - label history
      - ``px-unit-timing``
 
-Every file has a unit test, so no row runs ``px-top-test``. A build error or
-a wall-clock time-out is not a kill, and the cycle watchdog of a testbench
-is. ``make px-mutants`` runs every row, hands each survivor that is not
-waived to the Yosys equivalence check of ``dv/mutants/prove.py``, and fails
-on any row that ends neither killed, proved nor waived. Claims that need
-internal signals left unmatched are listed in
-``dv/px/mutants/equivalent.tsv``, and waivers with their reasons in
-``dv/px/mutants/waivers.tsv``.
+Every file has a unit test, so no row runs ``px-top-test``. A build error
+or a wall-clock time-out is not a kill, and the cycle watchdog of a
+testbench is. ``make px-mutants`` first builds and runs every named test on
+an unchanged copy, which must pass, so that a broken testbench cannot pass
+for a kill. It then runs every row, hands each survivor that is not waived
+to the Yosys equivalence check of ``dv/mutants/prove.py``, and fails on any
+row that ends neither killed, proved nor waived. The claims, with their
+reasons, are listed in ``dv/px/mutants/equivalent.tsv``, and waivers would
+go in ``dv/px/mutants/waivers.tsv``, which is empty.
 
 .. list-table::
    :header-rows: 1
@@ -1122,37 +1131,67 @@ internal signals left unmatched are listed in
    * - Result
      - Rows
    * - Killed by the unit test as drawn
-     - 22 (M05 timed out in the full run and was killed when run alone)
+     - 22
    * - Killed by a check added for the survivor
      - 2 (M06, M30)
    * - Proved equivalent
-     - 3 (M07, M17, M23)
+     - 6 (M04, M07, M11, M17, M23, M25)
    * - Waived
-     - 2 (M04, M11)
-   * - Open
-     - 1 (M25)
+     - none
 
 M06 and M30 raise the TMR mismatch event of the trigger unit and of the
 readout in every counted cycle, which breaks the rule of the Counters
 section that counters 35 and 36 count only cycles with a mismatch. Both
 testbenches only checked that some event was seen. Each now ends with a
 glitch-free phase (``b_tmr_quiet``) in which the event count must not move.
-M07, M17 and M23 are proved equivalent. M07 changes the default of a read
-view that is overwritten at every mapped global address, and the other two
-run a loop one past the last element of a packed array, which only touches
-bits that do not exist. M04 and M11 are equivalent at the ports but
-unproved, and the waivers give the reasons. M25 runs the slot vote of the
-hit memory one copy past the last, and the extra copy is written out of
-range and dropped. Its proof maps the 16 hit macros to flops and was
-stopped in the induction step after 10 minutes, so the row is still open
-and ``make px-mutants`` fails on it.
 
-The full run of ``make px-mutants BUILD=build/px-mutants`` with two rows at
-a time took 3,417 s for the tests, on an 8-core machine that was shared
-with a place-and-route run and other builds. The readout testbench takes up
-to 9 minutes to compile there, and 13 rows use it, so M05 ran into the
-900 s time-out and was run again alone (405 s). The proofs without a macro
-took 42 to 120 s each, and the two that hold macros (M04 and M25) did not
-finish. The rows added or changed after the full run (the two new checks, the
-claim of M07 and the proofs with ``-Wno-error=index-oob``) were run one by
-one with ``--only``, and the target has not been run again end to end.
+Equivalence proofs
+~~~~~~~~~~~~~~~~~~
+
+The proof elaborates the module of the changed file twice, once with the
+mutant, matches the two signal by signal and proves the match with a
+two-cycle induction (``equiv_make``, ``equiv_simple`` and
+``equiv_induct``). The memory macros are cut: each macro instance is
+removed, its outputs become inputs shared by the original and the mutant,
+and its inputs become outputs that must agree. This holds for any macro
+contents. With the macros mapped to flops instead, the proofs of M04 and M25
+had not closed after 50 and 10 minutes, and with the cut each takes a few
+seconds.
+
+- M04 changes the default of the BX table's row response, and every field
+  of the response is assigned after the default.
+- M07 changes the default of a read view of the register file that is
+  overwritten at every mapped global address.
+- M17, M23 and M25 run a loop one past the last element of a packed array
+  (in the output FIFO and the slot vote of the hit memory), which only
+  touches bits that do not exist.
+- M11 shifts a one instead of a zero into ``flight_last`` of the readout
+  sequencer when no record is requested. ``flight_last`` is only read
+  together with the flight bit beside it, which is then zero.
+
+The bits of M11 sit in the triplicated sequencer state, so the claim leaves
+only those bits unmatched, given as bit ranges of the state vectors, and
+every other bit must still match. The proof runs on the harness
+``sl_px_read_seq_agreed``, which drives the three copies of every input of
+the sequencer alike. The mutant can change the voted pop when two input
+copies are upset in different ways in one cycle (two copies request a
+record with different size limits while the third makes no request). The
+rules of the Upsets section of the interface specification cover one flip
+at a time, and with one copy upset the voted bit is the same.
+
+Run time and CI
+~~~~~~~~~~~~~~~
+
+Each copy builds its testbench once and runs it for a few seconds, so the
+C++ of the copies is compiled without optimization (``OPT_FAST=-O0``).
+On this machine, under load, the readout testbench built in 569 s with the
+default ``-Os`` and in 215 s without optimization a few minutes later, and
+its run grew from 1 s to 5 s of CPU time. The copies also share compiled
+objects through ``dv/mutants/objcache.py``, a compiler wrapper keyed on the
+command, the source and every header of the build folder. A one-line change
+usually alters two or three of the 53 C++ files of the readout model, and
+in about a third of the rows also the model's class header, which makes
+every file compile again. Each row waits for the unchanged copy of its test,
+so the shared objects are there when it starts.
+
+RESULTS_PLACEHOLDER

@@ -4,10 +4,8 @@ import argparse
 import concurrent.futures
 import pathlib
 import shutil
-import os
 import subprocess
 import sys
-import threading
 
 COPIED = ["rtl", "dv", "syn", "sw", "Makefile"]
 
@@ -23,7 +21,7 @@ def binary_for(test):
     return pathlib.Path("build/top/obj/sl_top_test")
 
 
-def run_row(row, root, work, timeout, make_vars=(), environment=None):
+def run_row(row, root, work, timeout, make_vars=()):
     ident, _, file_name, line, _, old, new, test = row
     copy = work / ident
     if copy.exists():
@@ -54,8 +52,7 @@ def run_row(row, root, work, timeout, make_vars=(), environment=None):
     command = ["make", "--no-print-directory", "BUILD=build", *make_vars] + test.split()
     try:
         result = subprocess.run(
-            command, cwd=copy, capture_output=True, text=True, timeout=timeout, check=False,
-            env=environment,
+            command, cwd=copy, capture_output=True, text=True, timeout=timeout, check=False
         )
     except subprocess.TimeoutExpired:
         return "timeout"
@@ -77,7 +74,6 @@ def main():
     parser.add_argument("--survivors", type=pathlib.Path, help="hand unwaived survivors on to prove.py")
     parser.add_argument("--make-vars", nargs="*", default=[], help="variables for the make of every row")
     parser.add_argument("--baseline", action="store_true", help="first run every named test unchanged")
-    parser.add_argument("--objcache", type=pathlib.Path, help="share compiled objects between the copies")
     args = parser.parse_args()
 
     root = pathlib.Path.cwd()
@@ -103,29 +99,10 @@ def main():
         baselines = [(f"baseline-{test}", "", "", "", "", "", "", test)
                      for test in sorted(uses, key=lambda test: -uses[test]) if test.strip()]
 
-    make_vars = list(args.make_vars)
-    environment = None
-    if args.objcache:
-        shutil.rmtree(args.objcache, ignore_errors=True)
-        args.objcache.mkdir(parents=True)
-        environment = dict(os.environ, MUTANT_OBJCACHE=str(args.objcache.resolve()))
-        wrapper = pathlib.Path(__file__).resolve().with_name("objcache.py")
-        make_vars.append(f"OBJCACHE={sys.executable} {wrapper}")
-
-    # A row waits for the baseline of its test, so that the objects it shares
-    # with the unchanged copy are already compiled.
-    ready = {row[7]: threading.Event() for row in baselines}
-
     def evaluate(row):
         if not row[7].strip():
             return row[0], "no-test"
-        if not row[0].startswith("baseline-") and row[7] in ready:
-            ready[row[7]].wait()
-        try:
-            return row[0], run_row(row, root, args.work, args.timeout, make_vars, environment)
-        finally:
-            if row[0].startswith("baseline-"):
-                ready[row[7]].set()
+        return row[0], run_row(row, root, args.work, args.timeout, args.make_vars)
 
     results = []
     failed_baselines = []
