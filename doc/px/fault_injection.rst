@@ -177,13 +177,14 @@ on until both stand between events. The two lists are aligned by content
 - lost events, sent by the unflipped run and not seen whole;
 - extra events, seen and not sent by the unflipped run;
 - moved events, sent whole and in order, but with their first or last word
-  in another crossing.
+  in another crossing, and among them the delayed events, whose first or
+  last word is later than in the unflipped run.
 
 A word that turns into a trailer splits its event in two, and the second
 part has no header. Such a part is taken with the event it came from. The
 number of changed events is the larger of the lost events and the extra
 events with a header, or one if only headerless parts were added. An event
-is spoiled when it is changed or moved.
+is spoiled when it is changed or delayed.
 
 The rule is judged per flop class. A flip is a miss when:
 
@@ -195,9 +196,10 @@ The rule is judged per flop class. A flip is a miss when:
 
 For a datapath flip, the words that a spoiled event sends after a false
 trailer still count with that event, but a later event that they hold back
-out of its own crossings is spoiled too. An event of another trigger that
-is delayed, skipped or changed is therefore a miss, even when it arrives
-intact.
+is spoiled too. An event of another trigger that is delayed, skipped or
+changed is therefore a miss, even when it arrives intact. An event that
+leaves earlier, because a spoiled event ahead of it lost words, is not
+delayed, and the summary lists such flips without judging them.
 
 The summary also reports, without judging them, flips that changed
 ``hit_ready`` or ``sda_oe``, datapath flips that moved ``busy``, flips

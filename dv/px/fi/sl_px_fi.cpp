@@ -722,7 +722,8 @@ struct Difference {
   int lost = 0;   // unflipped events not seen
   int extra = 0;  // events seen that the unflipped run did not send
   int bare = 0;   // of these, parts without a header
-  int moved = 0;  // events sent whole, in order, but in other crossings
+  int moved = 0;    // events sent whole, in order, but in other crossings
+  int delayed = 0;  // of these, events with their first or last word later
   std::string golden_text;
   std::string seen_text;
   std::string moved_text;
@@ -730,16 +731,18 @@ struct Difference {
     const int headed = extra - bare;
     return std::max(lost, headed) + (lost == 0 && headed == 0 && bare > 0 ? 1 : 0);
   }
-  // Events not sent intact in their own crossings
-  int spoiled() const { return events() + moved; }
+  // Events changed, lost or delayed. An event that leaves early because a
+  // spoiled one ahead of it lost words is not delayed.
+  int spoiled() const { return events() + delayed; }
 };
 
 // VERDICT
-// No flip may move out_strobe or ts. A triplicated or ECC flip changes or
-// moves no event and leaves busy alone. A datapath flip may spoil one event,
-// and every other event must leave intact in its own crossings, so a
-// headerless part after a false trailer is taken with the event it split
-// but cannot hide a later event that it delayed.
+// No flip may move out_strobe or ts or set an ERROR bit. A triplicated or
+// ECC flip changes or moves no event and leaves busy alone. A datapath flip
+// may spoil one event, and every other event must leave intact and no
+// later than in the unflipped run, so a headerless part after a false
+// trailer is taken with the event it split but cannot hide a later event
+// that it delayed.
 std::vector<std::string> judge(Kind kind, const Difference& difference, bool slipped, bool busy, bool error) {
   std::vector<std::string> causes;
   if (slipped) causes.push_back("out_strobe or ts moved");
@@ -980,6 +983,7 @@ struct Campaign {
     for (size_t i = 0, k = 0; i < n || k < m;) {
       if (i < n && k < m && expected[i].words == seen[k].words && at(i, k) == at(i + 1, k + 1) + 1) {
         if (!(expected[i] == seen[k])) {
+          if (seen[k].header > expected[i].header || seen[k].trailer > expected[i].trailer) difference.delayed++;
           if (difference.moved++ == 0)
             difference.moved_text = event_text(expected[i], c0) + ", flipped run " +
                                     std::to_string((seen[k].header - c0) / kSlotCycles) + " to " +
@@ -1167,7 +1171,7 @@ bool self_test(Campaign& campaign) {
   for (size_t k = planted.strobes.size() - 1; k > 0; k--) planted.strobes[k].words = planted.strobes[k - 1].words;
   planted.strobes.front().words.fill(kIdleWord);
   const Difference late = campaign.compare(planted);
-  report(late.events() == 0 && late.moved == 1 && judge(Kind::kDatapath, late, false, false, false).empty() &&
+  report(late.events() == 0 && late.moved == 1 && late.delayed == 1 && judge(Kind::kDatapath, late, false, false, false).empty() &&
              !judge(Kind::kEcc, late, false, false, false).empty(),
          "an event sent one crossing late is one moved event, a miss for protected state only");
 
@@ -1178,7 +1182,7 @@ bool self_test(Campaign& campaign) {
   for (size_t k = e2 + 1 - s; k > s2 - s; k--) planted.strobes[k].words = planted.strobes[k - 1].words;
   planted.strobes[s2 - s].words.fill(kIdleWord);
   const Difference both = campaign.compare(planted);
-  report(both.events() == 1 && both.moved == 1 && !judge(Kind::kDatapath, both, false, false, false).empty(),
+  report(both.events() == 1 && both.delayed == 1 && !judge(Kind::kDatapath, both, false, false, false).empty(),
          "an event changed and a later event sent late are a datapath miss");
   return ok;
 }
@@ -1373,9 +1377,10 @@ int run_campaign(int argc, char** argv) {
     const Region& region = campaign.regions[injection.region];
     flips++;
     misses += causes.empty() ? 0 : 1;
-    std::printf("FLIP %d|%s|%s|%s|%s|%s|%s|%d|%d|%d|%d|%d|%d|%d|%d|%d|%" PRId64 "|%d\n", index,
+    std::printf("FLIP %d|%s|%s|%s|%s|%s|%s|%d|%d|%d|%d|%d|%d|%d|%d|%d|%d|%" PRId64 "|%d\n", index,
                 kind_name(flop.kind), flop.group.c_str(), region.label.c_str(), injection.aimed ? "read" : "uniform",
                 bit.c_str(), campaign.where(injection.cycle).c_str(), difference.events(), difference.moved,
+                difference.delayed,
                 result.slip_cycle >= 0 ? 1 : 0, result.busy_cycle >= 0 ? 1 : 0, result.error_set ? 1 : 0,
                 result.ready_cycle >= 0 ? 1 : 0, result.sda_cycle >= 0 ? 1 : 0,
                 result.latent.empty() ? 0 : 1, result.converged ? 1 : 0, counted, causes.empty() ? 0 : 1);
@@ -1397,7 +1402,8 @@ int run_campaign(int argc, char** argv) {
         text += set;
       }
       text += " " + std::to_string(difference.lost) + " lost, " + std::to_string(difference.extra) + " extra (" +
-              std::to_string(difference.bare) + " without a header), " + std::to_string(difference.moved) + " moved";
+              std::to_string(difference.bare) + " without a header), " + std::to_string(difference.moved) +
+              " moved (" + std::to_string(difference.delayed) + " delayed)";
       if (!result.latent.empty()) text += "; " + result.latent + " still differs";
       std::printf("%s\n", text.c_str());
     }

@@ -94,17 +94,18 @@ def main():
         for line in lines:
             if line.startswith("FLIP "):
                 fields = line[5:].split("|")
-                if len(fields) != 18:
+                if len(fields) != 19:
                     problems.append(f"{stimulus}: unparsed line: {line}")
                     continue
-                (index, kind, group, region, aim, bit, where, events, moved, slip, busy, error, ready, sda, lat,
-                 converged, counted, miss) = fields
+                (index, kind, group, region, aim, bit, where, events, moved, delayed, slip, busy, error, ready, sda,
+                 lat, converged, counted, miss) = fields
                 if aim == "read":
                     group += ", words read later"
                 done += 1
                 for key in (f"{kind} / {group}", f"{kind} / {group} ({stimulus})"):
-                    t = stats.setdefault(key, [0] * 11)
-                    for i, value in enumerate((miss, events, moved, slip, busy, error, ready, sda, lat, counted)):
+                    t = stats.setdefault(key, [0] * 12)
+                    for i, value in enumerate((miss, events, moved, delayed, slip, busy, error, ready, sda, lat,
+                                               counted)):
                         t[i + 1] += 1 if int(value) else 0
                     t[0] += 1
                 r = regions.setdefault(f"{stimulus}, {region.split()[0]}", [0, 0])
@@ -125,13 +126,13 @@ def main():
     for name, kind, bits, variables, weight in pools:
         print(f"  {kind:12} {name:24} {int(bits):8} {int(variables):5} {int(weight):4}")
 
-    print("Flips by class and group: misses, flips that changed an event, moved an event, moved out_strobe or ts, "
-          "moved busy, set an ERROR bit, changed hit_ready, changed sda_oe, left state behind, and were counted by "
-          "counters 28 to 37")
-    print(f"{'class / group':52} {'flips':>6} {'misses':>6} {'events':>6} {'moved':>6} {'slips':>6} {'busy':>6} "
-          f"{'error':>6} {'ready':>6} {'sda':>6} {'latent':>6} {'counted':>7}")
+    print("Flips by class and group: misses, flips that changed an event, moved an event, delayed an event, moved "
+          "out_strobe or ts, moved busy, set an ERROR bit, changed hit_ready, changed sda_oe, left state behind, and "
+          "were counted by counters 28 to 37")
+    print(f"{'class / group':52} {'flips':>6} {'misses':>6} {'events':>6} {'moved':>6} {'late':>6} {'slips':>6} "
+          f"{'busy':>6} {'error':>6} {'ready':>6} {'sda':>6} {'latent':>6} {'counted':>7}")
     for key in sorted(stats):
-        print(f"{key:52} " + " ".join(f"{v:6}" for v in stats[key][:10]) + f" {stats[key][10]:7}")
+        print(f"{key:52} " + " ".join(f"{v:6}" for v in stats[key][:11]) + f" {stats[key][11]:7}")
     print("Regions (flips, misses):")
     for key in sorted(regions):
         print(f"  {key:40} {regions[key][0]:6} {regions[key][1]:6}")
