@@ -95,7 +95,7 @@ Flop classes
 
 The flop list is made by ``dv/fi/flops.py`` from the elaborated tree of
 ``sl_px_top``. A second elaboration with ``SYNTHESIS`` defined marks the
-197 variables that exist only for assertions (``$past`` history, sequence
+198 variables that exist only for assertions (``$past`` history, sequence
 states and reference registers such as the lanes' ``closing_q``), which
 are left out. Every other flop must be public in the model, or the
 campaign stops. Flips are drawn per pool with the weights below and then
@@ -113,7 +113,7 @@ would put nine flips in ten into the macros.
    * - Triplicated
      - Triplicated registers
      - ``g_copy[k].copy_q`` of every ``sl_tmr_reg`` (34 registers)
-     - 6,954
+     - 7,293
      - 24
    * -
      - Reset synchronizers
@@ -148,15 +148,15 @@ would put nine flips in ten into the macros.
        ``hold_q``, ``rsp_code_q`` of the hit memory and the table,
        ``head_code`` and ``next_code`` of the queue, the label history's
        read register and the macros' ``rd_out``
-     - 2,549
+     - 2,550
      - 6
    * - Datapath
      - Datapath
      - Everything else: counter event registers, the output register
-       ``out_data_o``, the readout and capture load registers, the hit
+       ``out_data_o``, the readout's load register, the hit
        memory read control, ``hit_ready``, the RESYNC discard sums, the
        I2C synchronizers and filter skew, the fast-command samples
-     - 696
+     - 585
      - 32
 
 In a macro pool, half of the flips go to a word that the unflipped run
@@ -232,15 +232,17 @@ failure stops the campaign.
 Results
 -------
 
-``make px-fi-full BUILD=build/px-fi`` ran 10,000 flips of each stimulus,
-seed 1, four workers, on the RTL with every unit listed in
-``rtl/px/sl_px.f``. Both unflipped runs passed the harness and every
-self-test passed. The flips took 127 s (reference) and 99 s (heavy) after
-unflipped runs of 30 s and 15 s, and the target took 6 min 41 s with the
-model rebuilt. In the table, state left behind counts the flips whose state
-still differed from the unflipped run at the end of the watch, and counted
-the flips that raised one of counters 28 to 37. The numbers in parentheses
-are the flips aimed at words read later.
+``make px-fi-full BUILD=build PX_FI_JOBS=2`` ran 10,000 flips of each
+stimulus, seed 1, two workers, on the RTL with the triplicated capture load,
+the ``ERROR`` bits set from voted state and the lost-count rule. Both
+unflipped runs passed the harness and every self-test passed. The flips took
+175 s (reference) and 142 s (heavy) after unflipped runs of 27 s and 12 s,
+and the target took 6 min 14 s with the campaign driver rebuilt. In the
+table, moved counts the flips that moved an intact event to other
+crossings, state left behind the flips whose state still differed from the
+unflipped run at the end of the watch, and counted the flips that raised
+one of counters 28 to 37. The numbers in parentheses are the flips aimed at
+words read later.
 
 .. list-table::
    :header-rows: 1
@@ -249,6 +251,7 @@ are the flips aimed at words read later.
      - Flips
      - Misses
      - Changed an event
+     - Moved
      - State left behind
      - Counted
    * - Triplicated registers
@@ -256,33 +259,39 @@ are the flips aimed at words read later.
      - 0
      - 0
      - 0
-     - 4,809
+     - 0
+     - 4,810
    * - Reset synchronizers
      - 1,701
+     - 0
      - 0
      - 0
      - 0
      - 1,636
    * - Hit memory (words read later)
      - 1,172 (572)
-     - 0
-     - 0
+     - 0 (0)
+     - 0 (0)
+     - 0 (0)
      - 588 (366)
      - 8 (545)
    * - BX table (words read later)
      - 808 (780)
-     - 0
-     - 0
      - 0 (0)
-     - 210 (432)
+     - 0 (0)
+     - 0 (0)
+     - 0 (0)
+     - 210 (438)
    * - Trigger queue (words read later)
      - 570 (240)
-     - 0
-     - 0
+     - 0 (0)
+     - 0 (0)
+     - 0 (0)
      - 419 (158)
      - 7 (228)
    * - Flop arrays
      - 1,225
+     - 0
      - 0
      - 0
      - 83
@@ -291,43 +300,47 @@ are the flips aimed at words read later.
      - 1,186
      - 0
      - 0
-     - 116
-     - 59
+     - 0
+     - 112
+     - 65
    * - Datapath
      - 6,743
      - 0
-     - 156
-     - 990
-     - 610
+     - 232
+     - 1
+     - 882
+     - 735
 
-No triplicated or ECC flip changed, moved or cut an event, and none moved
-``out_strobe``, ``busy`` or ``ts``. The regions were reached as drawn:
-3,013 flips in the first slot, 5,003 around a RESYNC and 11,984 in the
-traffic. Of the 2,720 flips whose state still differed at the end of the
-watch, 1,531 were only in macro words that were not read again. Of the others,
-702 are in ``held_q`` of the hit input, which is loaded at a RESYNC and
-read only in the cycle after it. Most of the rest are load registers of the
-capture and the readout, codeword stages and FIFO entries that are not
-used again within the watch, and 38 are the sticky ``ERROR`` bits (see
-below).
+There was no miss. No flip moved ``out_strobe`` or ``ts`` or set an
+``ERROR`` bit, no triplicated or ECC flip changed or moved an event or moved
+``busy``, and no datapath flip delayed an event. The regions were reached
+as drawn: 3,013 flips in the first slot, 5,003 around a RESYNC and 11,984
+in the traffic. Of the 2,608 flips whose state still differed at the end of
+the watch, 1,528 were only in macro words that were not read again, and 817
+are in ``held_q`` of the hit input, which is loaded at a RESYNC and read
+only in the cycle after it. Most of the rest are lane FIFO entries, the
+readout's load register and queue code stages that are not used again
+within the watch.
 
-Datapath flips changed at most one event each. These are worth knowing:
+These datapath flips are worth knowing:
 
-- A flip in the capture's ``load_q`` can make one event read far more
-  records than its window holds. The following events are sent whole but
-  late, up to 53 of them in the heavy stimulus, and two such flips also
-  moved ``out_strobe``, ``busy`` or ``ts``, which the rule allows for a
-  datapath flop.
-- A flip in a unit's ``evt_q`` adds a count, and the bit of the lost
-  trigger sets ``ERROR.SKIP_OVERFLOW``, which stays set until it is
-  cleared.
-- 88 flips in the hit input changed ``hit_ready``, and so the cycle in
-  which a record was taken, and changed no event. Eight flips changed ``sda_oe``, seven of them in
-  slow control.
+- 229 flips in the readout (195 of them in ``out_data_o``) and two in the
+  timing unit's BX label register changed one event each.
+- A flip of the hit memory's read group (``read_group_q``) dropped one hit
+  word of an event in the heavy stimulus. The 17 events behind it were sent
+  intact but up to a crossing early, which is no delay, so the flip is not
+  a miss.
+- 85 flips in the hit input changed ``hit_ready``, and so the cycle in which
+  a record was taken, and changed no event. 16 flips in slow control
+  changed ``sda_oe``.
 
-``make px-fi-ci BUILD=build/px-fi PX_FI_JOBS=2`` runs 1,000 flips of each
-stimulus. It took 5 min 10 s with a full rebuild of the model at
-``PX_FI_BUILD_JOBS=2`` (about 3 min 20 s) and passed with no miss.
+``make px-fi-ci BUILD=build PX_FI_JOBS=2`` runs 1,000 flips of each
+stimulus. On the same RTL it passed with no miss in 2,000 flips (17 s and
+19 s of flips after unflipped runs of 26 s and 14 s). On the RTL before the
+capture load was triplicated it found 8 misses: seven flips of bit 27 of a
+unit's counter event register set ``ERROR.SKIP_OVERFLOW``, and one flip of
+the capture's load register made one event read 1,025 words and delayed the
+53 events behind it.
 
 Running
 -------

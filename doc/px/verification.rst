@@ -378,15 +378,15 @@ at run time, so Shoreline-PX commits no generated test cases and
 Results
 -------
 
-``make px-top-test`` builds the harness (about a minute) and runs 85 runs
-(28 tests on three seeds and ``model_self``) side by side, ``PX_TOP_JOBS``
+``make px-top-test`` builds the harness (about a minute) and runs 91 runs
+(30 tests on three seeds and ``model_self``) side by side, ``PX_TOP_JOBS``
 at a time (4 by default). The reference test runs its full 100,000
 crossings. Failing runs listed in ``dv/px/known_failures.tsv`` are reported
 and do not fail the target.
 
-Measured with ``make px-top-test PX_TOP_JOBS=3`` on seeds 1 to 3 against
-the RTL as it stood when this note was written. The runs took 229 seconds
-after the build on a shared machine at a load of about 20, and all 85
+Measured with ``make px-top-test PX_TOP_JOBS=2`` on seeds 1 to 3 against
+the RTL as it stood when this note was written. The runs took 302 seconds
+after the build on a machine shared with a place-and-route run, and all 91
 passed.
 
 .. list-table::
@@ -400,14 +400,14 @@ passed.
        exact, no record dropped and no trigger skipped by the counters
      - every event exact, no drop, no skip
    * - Events compared, all runs
-     - 21,130 with 242,226 hit words, every header, hit and trailer as the
+     - 22,772 with 251,459 hit words, every header, hit and trailer as the
        model predicts
      - exact
    * - Header latency with an empty queue
-     - ``k + 3`` at most, over 12,380 such triggers
+     - ``k + 3`` at most, over 12,890 such triggers
      - ``k + 3``
    * - ``busy``
-     - 41.4 million cycles compared, every one as the replayed queue count
+     - 52.5 million cycles compared, every one as the replayed queue count
        predicts
      - exact
    * - IDLE words while entries wait
@@ -418,10 +418,13 @@ passed.
        dropped, no drain held
      - 4 per crossing
    * - Memory faults
-     - 24 placed (8 per seed), each one- and two-bit fault with the predicted
-       event, flags and counters 28 to 31. Each of the three three-bit faults
-       gave a framed event and was counted in counter 28, and each flipped
-       queue entry added exactly one to counter 30.
+     - 33 placed (11 per seed), each one- and two-bit fault with the
+       predicted event, flags and counters 28 to 31. Each of the three
+       three-bit faults gave a framed event and was counted in counter 28,
+       and each flipped queue entry added exactly one to counter 30. Each
+       lost count emptied every later event of its epoch with ``MEM_ERROR``
+       and set ``ERROR.RESYNC_NEEDED``, which read set after the RESYNC and
+       clear after ``CLEAR_ERRORS``.
      - as predicted
    * - RESYNC with runs waiting
      - Counter 44 read 34, 33 and 34 on seeds 1 to 3 (31 queue entries and
