@@ -18,8 +18,8 @@ Ports
 -----
 
 All inputs are sampled on the rising edge of ``clk``. All outputs come from
-flops, except ``out_strobe``, ``busy`` and ``ts``, which are the majority of
-three flops.
+flops, except ``out_strobe``, ``busy``, ``ts`` and ``hit_ready``, which are
+the majority of three flops.
 
 .. list-table::
    :header-rows: 1

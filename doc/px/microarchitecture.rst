@@ -290,8 +290,8 @@ counted from the cycle ``h`` in which it is taken:
 A record taken in cycle 7 (6) is still in the check (decision) stage in
 cycle 0 (1) of the next crossing, so those stages step back one crossing
 in those cycles to use the crossing and ``since`` of the take. The check
-flags, the last accepted timestamp ``u`` and the pointers form one
-triplicated register per lane. Each copy's next value comes from the voted
+flags, the last accepted timestamp ``u``, the pointers and ``hit_ready``
+form one triplicated register per lane. Each copy's next value comes from the voted
 state and that copy's ``tick``, ``rcfg``, ``cmd`` and ``free``. The codes
 are single flops protected by their own SEC-DED.
 
@@ -309,11 +309,14 @@ skipped. Its address was counted at closing, and an older record left there
 would read as valid. The readout reports the poisoned word as a memory
 double error.
 
-``hit_ready`` is a flop set one cycle ahead. It is high while the records
-in the FIFO, in the port and check registers and taken in this cycle, less
-one written in this cycle, are fewer than 8. Records under check hold FIFO
-space until they are dropped, so the FIFO cannot overflow. Should an upset
-of the ready flop let a ninth record in, the decision drops it and counts a
+``hit_ready`` is set one cycle ahead in the lane's triplicated register and
+leaves through the vote. It is high while the records in the FIFO, in the
+port and check registers and taken in this cycle, less one written in this
+cycle, are fewer than 8. Records under check hold FIFO space until they are
+dropped, so the FIFO cannot overflow. A single ready flop would let one
+flip hold back a record of age ``D`` into the next crossing, where it is
+late and missing from every event whose window holds it, or let a ninth
+record in. The decision still drops such a ninth record and counts a
 buffer double error.
 
 Count array

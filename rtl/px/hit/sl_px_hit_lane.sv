@@ -63,6 +63,7 @@ module sl_px_hit_lane
     logic [PtrW-1:0] write;
     logic            staged;     // record staged for the write slot
     update_t         update;
+    logic            ready;      // hit_ready, one cycle ahead
   } lane_t;
 
   typedef struct packed {
@@ -91,7 +92,6 @@ module sl_px_hit_lane
   /* verilator lint_on UNUSEDSIGNAL */
 
   logic take;
-  logic ready_d;
   logic ready_q;
   logic [HitCodeW-1:0] port_code;
   logic [HitCodeW-1:0] port_code_q;
@@ -113,7 +113,6 @@ module sl_px_hit_lane
 
   logic [PtrW-1:0] occupancy;
   logic [PtrW-1:0] held;
-  logic [PtrW-1:0] held_next;
 
   logic close_read;
   logic clear;
@@ -204,6 +203,8 @@ module sl_px_hit_lane
     logic room;
     logic write_cycle;
     logic stage_cycle;
+    logic slot_write_k;
+    logic [PtrW-1:0] held_next_k;
     verdict_t judge;
     lane_t next;
 
@@ -240,6 +241,12 @@ module sl_px_hit_lane
     assign write_cycle = tick_i[k].running && !tick_i[k].cyc[0];
     assign stage_cycle = tick_i[k].running && tick_i[k].cyc[0];
     assign stage_copy[k] = stage_cycle && !cmd_i[k].resync && lane_q.reserve != lane_q.write;
+
+    // ready
+    // A single ready flop could drop a record at age D that several events
+    // hold, or let a ninth one in, so ready is kept with the lane state.
+    assign slot_write_k = lane_q.staged && write_cycle && !cmd_i[k].resync;
+    assign held_next_k = held + PtrW'(take) - PtrW'(slot_write_k);
 
     // The mark ends the order check once u is closed, so that after a quiet
     // spell of 512 crossings or more an old u cannot look recent mod 512.
@@ -280,6 +287,8 @@ module sl_px_hit_lane
           next.write = lane_q.write + 1'b1;
         end
       end
+
+      next.ready = tick_i[k].running && (cmd_i[k].resync || held_next_k < PtrW'(FifoDepth));
 
       if (cmd_i[k].resync) begin
         next.last_open = 1'b0;
@@ -364,20 +373,10 @@ module sl_px_hit_lane
 
   // READY
   // Records in the check stages hold FIFO space, so the FIFO cannot
-  // overflow, and the flop looks one cycle ahead.
+  // overflow, and the ready copies look one cycle ahead.
   assign occupancy = lane_q.reserve - lane_q.write;
   assign held = occupancy + PtrW'(lane_q.taken) + PtrW'(lane_q.check.valid);
-  assign held_next = held + PtrW'(take) - PtrW'(slot_write);
-  assign ready_d = tick.running && (resync || held_next < PtrW'(FifoDepth));
-
-  always_ff @(posedge clk_i or negedge rst_vote_ni) begin
-    if (!rst_vote_ni) begin
-      ready_q <= 1'b0;
-    end else begin
-      ready_q <= ready_d;
-    end
-  end
-
+  assign ready_q = lane_q.ready;
   assign hit_ready_o = ready_q;
   assign held_o = lane_q.reserve - free + PtrW'(lane_q.taken) + PtrW'(lane_q.check.valid);
 

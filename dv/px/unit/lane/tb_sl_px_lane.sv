@@ -859,7 +859,7 @@ module tb_sl_px_lane;
     end
   end
 
-  localparam int unsigned LaneStateW = 52;  // bits of a lane's triplicated state
+  localparam int unsigned LaneStateW = 53;  // bits of a lane's triplicated state
 
   always @(negedge clk) begin
     corrupt_copy <= -1;
