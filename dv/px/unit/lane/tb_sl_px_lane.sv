@@ -352,6 +352,8 @@ module tb_sl_px_lane;
   sl_px_rcfg_t resync_cfg = RcfgReset;
   bit reset_want = 1'b0;
   int quiet_group = -1;  // quiet-spell check on this group
+  int age_d_group = -1;  // offers a record of age D in cycle 7, and a ready copy flips
+  longint n_ready_flips = 0;
   bit quiet_armed = 1'b0;
 
   longint last_gen[Groups];
@@ -736,6 +738,15 @@ module tb_sl_px_lane;
             quiet_armed = 1'b0;
             quiet_group = -1;
           end
+          if (g == age_d_group && run_r && cyc_n == CycleW'(7) && !resync_plan && !resync_want) begin
+            hit = '{
+                ts: TsW'((xabs - longint'(rcfg_r.drain)) & longint'(TsMask)),
+                column: '0,
+                row: 9'd7,
+                tot: 4'd2
+            };
+            offer = 1'b1;
+          end
           hv_r[g] <= offer;
           if (offer) begin
             hd_r[g] <= hit;
@@ -861,6 +872,35 @@ module tb_sl_px_lane;
 
   localparam int unsigned LaneStateW = 53;  // bits of a lane's triplicated state
 
+  // READY UPSETS
+  // hit_ready is the last field of the lane state. One copy flipped right
+  // after the edge into cycle 7 must not move it, or a record of age D would
+  // be taken in the next crossing and dropped as late.
+  for (genvar g = 0; g < Groups; g++) begin : g_ready_flip
+    always @(negedge clk) begin
+      if (age_d_group == g && run_r && cyc_r == CycleW'(7) && rst_n == 3'b111) begin
+        logic ready_before;
+        int   k;
+        ready_before = hit_ready[g];
+        k = rnd(3);
+        upsets_seen = 1'b1;
+        case (k)
+          0:
+          u_dut.g_lane[g].u_lane.u_lane.g_copy[0].copy_q[0] = !u_dut.g_lane[g].u_lane.u_lane.g_copy[0].copy_q[0];
+          1:
+          u_dut.g_lane[g].u_lane.u_lane.g_copy[1].copy_q[0] = !u_dut.g_lane[g].u_lane.u_lane.g_copy[1].copy_q[0];
+          default:
+          u_dut.g_lane[g].u_lane.u_lane.g_copy[2].copy_q[0] = !u_dut.g_lane[g].u_lane.u_lane.g_copy[2].copy_q[0];
+        endcase
+        #0.1;
+        if (hit_ready[g] !== ready_before)
+          fail($sformatf("a flipped ready copy of lane %0d moved hit_ready", g));
+        if (ready_before && hv_r[g]) n_ready_flips++;
+        age_d_group = -1;
+      end
+    end
+  end
+
   always @(negedge clk) begin
     corrupt_copy <= -1;
     if (upsets_on && rst_n == 3'b111 && run_r && rnd(40) == 0) begin
@@ -985,6 +1025,13 @@ module tb_sl_px_lane;
     // ordinary traffic at the reset configuration
     crossings(300);
 
+    // a record of age D offered in cycle 7 while one ready copy flips
+    for (int i = 0; i < 60; i++) begin
+      age_d_group = rnd(Groups);
+      do @(posedge clk); while (age_d_group >= 0);
+      crossings(2);
+    end
+
     // ages around D, out-of-order and late records, RESYNC with new settings
     p_late = 15;
     p_ooo  = 15;
@@ -1076,6 +1123,7 @@ module tb_sl_px_lane;
       fail("stimulus did not reach every case");
     end
     if (n_upsets == 0 || n_single == 0 || n_tmr == 0) fail("upsets were not seen corrected");
+    if (n_ready_flips < 30) fail($sformatf("%0d ready flips with a record offered", n_ready_flips));
     if (n_double > exp_buf_double || exp_buf_double - n_double > n_resets || exp_buf_double == 0)
     begin
       fail($sformatf("buffer double errors %0d, expected %0d", n_double, exp_buf_double));
@@ -1099,6 +1147,8 @@ module tb_sl_px_lane;
         n_taken, n_accept, n_late, n_order, n_full, n_masked);
     $display("tb_sl_px_lane: %0d closings, %0d RESYNC, %0d resets, %0d upsets, %0d corrections",
              n_closes, n_resync, n_resets, n_upsets, n_single);
+    $display("tb_sl_px_lane: %0d ready copies flipped with a record of age D offered",
+             n_ready_flips);
     $display("tb_sl_px_lane: %0d memory reads, %0d corrected, %0d double errors", n_reads,
              n_mem_single, n_mem_double);
     if (errors == 0) begin
