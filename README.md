@@ -251,7 +251,7 @@ unit-to-unit path of the budget sums to 1,365 ps of the 2,270 ps period
 | Sustained rate | 4 records per crossing in every group, 96,000 records per seed, none dropped and no drain held | 4 per crossing | `px-top-test` (`sustained`) |
 | Header latency with an idle queue | by crossing `k + 3` for every such trigger | `k + 3` | `px-top-test` |
 | IDLE words while events wait | none beyond the rule of the specification in any run | none | `px-top-test` |
-| Unit testbenches | timing, slow control, lanes, BX table, trigger unit, readout and a smoke run of the top pass | pass | `px-unit` |
+| Unit testbenches | timing, slow control, lanes, count array, BX table, trigger unit, readout and a smoke run of the top pass | pass | `px-unit` |
 | Protocol models | buffer model at five sizes (0.24 to 1.9 million states) and cycle model at two sizes (up to 3.4 million states) pass, and four counterexample runs stop on their expected errors | pass | `model` |
 | Formal proofs | lane pointers, a record written once at its reserved address, queue order, trigger count, output strobe (unbounded); lane data and free pointer (bounded at 40 cycles) | pass | `px-formal` |
 | Fault injection | 20,000 flips over the reference load and a trigger-heavy load with skip runs and RESYNC, no miss; 2,000 in CI, no miss | no miss | `px-fi-full`, `px-fi-ci` |
@@ -364,21 +364,6 @@ by reasoning, or a part not yet built.
   the proof would likely settle M25 and M04. The test phase took 57 minutes
   on the loaded machine and the final form of the target has not run end
   to end, so `px-mutants` is not part of CI.
-- A flip in the capture's datapath count of records to read (`load_q`) can
-  make one event read far too many records and delay the events behind it
-  (53 of them in one `px-fi-ci` flip of the heavy stimulus), which the
-  upset rule counts as a miss. The miss is listed in
-  `dv/px/known_failures.tsv`.
-- A flip of the counter-27 bit of a unit's event register (`evt_q`) sets the
-  sticky `ERROR.SKIP_OVERFLOW` with no trigger lost, which the upset rule
-  counts as a miss (7 of the 2,000 flips of `px-fi-ci`, in five units). The
-  misses are listed in `dv/px/known_failures.tsv` by flop, so a miss in
-  another bit of the same register would also be taken as known.
-- The RTL does not yet follow the specified handling of a double error in a
-  count entry or in the held closing count. `count_error` fails on every
-  seed (events keep their hits without `MEM_ERROR`, and
-  `ERROR.RESYNC_NEEDED` is never set) and is listed in
-  `dv/px/known_failures.tsv`.
 - The hit memory's read-valid and bank-select flops are single copies, so a
   flip spoils one read.
 - The closing pointer against the reservation pointer is not proved. The
