@@ -251,7 +251,7 @@ unit-to-unit path of the budget sums to 1,365 ps of the 2,270 ps period
 | Sustained rate | 4 records per crossing in every group, 96,000 records per seed, none dropped and no drain held | 4 per crossing | `px-top-test` (`sustained`) |
 | Header latency with an idle queue | by crossing `k + 3` for every such trigger | `k + 3` | `px-top-test` |
 | IDLE words while events wait | none beyond the rule of the specification in any run | none | `px-top-test` |
-| Unit testbenches | timing, slow control, lanes, BX table, trigger unit, readout and a smoke run of the top pass | pass | `px-unit` |
+| Unit testbenches | timing, slow control, lanes, count array, BX table, trigger unit, readout and a smoke run of the top pass | pass | `px-unit` |
 | Protocol models | buffer model at five sizes (0.24 to 1.9 million states) and cycle model at two sizes (up to 3.4 million states) pass, and four counterexample runs stop on their expected errors | pass | `model` |
 | Formal proofs | lane pointers, a record written once at its reserved address, queue order, trigger count, output strobe (unbounded); lane data and free pointer (bounded at 40 cycles) | pass | `px-formal` |
 | Fault injection | 20,000 flips over the reference load and a trigger-heavy load with skip runs and RESYNC, no miss: no flip moved `out_strobe` or `ts` or set an `ERROR` bit, no triplicated or ECC flip changed or moved an event or moved `busy`, and no datapath flip spoiled more than one event or delayed another; 2,000 in CI, no miss | no miss | `px-fi-full`, `px-fi-ci` |
