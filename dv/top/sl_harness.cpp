@@ -321,6 +321,18 @@ bool Harness::run() {
   top_->eval();
   top_->rst_n = 0;
   top_->eval();
+
+  // Verilator clears a flop only on a falling edge of its reset net, and the
+  // synchronized resets and their majority can start low from their random
+  // initial values. One clock edge in reset clears those flops, as the
+  // level-sensitive clear does in silicon.
+  top_->clk = 1;
+  top_->eval();
+  context_->timeInc(1);
+  top_->clk = 0;
+  top_->eval();
+  context_->timeInc(1);
+
   bool ok = true;
   for (size_t s = 0; s < segments_.size() && ok; s++) ok = run_segment(s);
   for (const std::string& text : messages_) printf("  %s\n", text.c_str());

@@ -11,6 +11,10 @@ TOP_TESTS ?= uc4_full uc1_l8_a3 uc1_l16 model_self fast_commands inputs lock_los
 	$(addprefix case:,$(TOP_CASES))
 # model_self draws nothing, so it runs on the first seed only.
 TOP_RUNS := $(foreach t,$(TOP_TESTS),$(if $(filter model_self,$(t)),$(t)@$(TOP_SEED),$(addprefix $(t)@,$(TOP_SEEDS))))
+# Runs on a seed of their own. Seed 7 gives smoke power-up values that only a
+# clock edge in reset clears.
+TOP_FIXED_RUNS ?= smoke@7
+TOP_RUNS += $(TOP_FIXED_RUNS)
 TOP_SIM_F := $(if $(shell grep -s macros/sim.f rtl/sl.f),,-f rtl/macros/sim.f)
 VL_TOP_FLAGS := --cc --exe --build -O2 -j 4 --assert --x-assign unique --x-initial unique \
 	-Wno-fatal -Wno-lint -Wno-style
