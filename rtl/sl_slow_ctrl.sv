@@ -40,85 +40,36 @@ module sl_slow_ctrl
     output sl_evt_t                                   evt_o
 );
 
-  // SDA is filtered two cycles later than SCL. A controller with zero hold
-  // time changes SDA together with the SCL fall, and the skew keeps the two
-  // synchronizers from turning that into a START or STOP.
-  localparam int unsigned SdaSkew = 2;
+  localparam int unsigned SdaSkew = 2;  // SDA filter delay behind SCL
 
-  logic [1:0] pins;
-  logic scl;
-  logic scl_rise;
-  logic scl_fall;
-  logic sda;
-  logic sda_rise;
-  logic sda_fall;
   logic pull;
   reg_req_t req;
   reg_rsp_t rsp;
   logic clear_counters;
   logic [NumEvents-1:0][CounterW-1:0] count;
-  logic [5:0] mismatch;
+  logic [3:0] mismatch;
   logic counting;  // mismatches counted, two cycles after the release
   logic tmr_evt_q;
   logic sda_oe_q;
 
-  // PIN SYNCHRONIZERS
-  sl_sync #(
-      .WIDTH      (2),
-      .RESET_VALUE(2'b11)
-  ) u_sync (
-      .clk_i (clk_i),
-      .rst_ni(rst_vote_ni),
-      .d_i   ({scl_i, sda_i}),
-      .q_o   (pins)
-  );
-
-  // SPIKE FILTERS
-  sl_i2c_filter #(
-      .STABLE(I2cFilterCycles),
-      .SKEW  (0)
-  ) u_scl_filter (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .line_i    (pins[1]),
-      .level_o   (scl),
-      .rise_o    (scl_rise),
-      .fall_o    (scl_fall),
-      .mismatch_o(mismatch[0])
-  );
-
-  sl_i2c_filter #(
-      .STABLE(I2cFilterCycles),
-      .SKEW  (SdaSkew)
-  ) u_sda_filter (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .line_i    (pins[0]),
-      .level_o   (sda),
-      .rise_o    (sda_rise),
-      .fall_o    (sda_fall),
-      .mismatch_o(mismatch[1])
-  );
-
-  // I2C TARGET
-  sl_i2c_target #(
+  // I2C PORT
+  sl_i2c_port #(
       .reg_req_t(reg_req_t),
       .reg_rsp_t(reg_rsp_t),
+      .STABLE   (I2cFilterCycles),
+      .SDA_SKEW (SdaSkew),
       .ADDR_HIGH(I2cAddrHigh)
-  ) u_target (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .scl_i     (scl),
-      .scl_rise_i(scl_rise),
-      .scl_fall_i(scl_fall),
-      .sda_i     (sda),
-      .sda_rise_i(sda_rise),
-      .sda_fall_i(sda_fall),
-      .addr_i    (i2c_addr_i),
-      .req_o     (req),
-      .rsp_i     (rsp),
-      .pull_o    (pull),
-      .mismatch_o(mismatch[2])
+  ) u_i2c (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .rst_vote_ni(rst_vote_ni),
+      .scl_i      (scl_i),
+      .sda_i      (sda_i),
+      .addr_i     (i2c_addr_i),
+      .req_o      (req),
+      .rsp_i      (rsp),
+      .pull_o     (pull),
+      .mismatch_o (mismatch[0])
   );
 
   // REGISTER FILE
@@ -153,7 +104,7 @@ module sl_slow_ctrl
       .lane_enable_o   (lane_enable_o),
       .lane_realign_o  (lane_realign_o),
       .wreq_o          (wreq_o),
-      .mismatch_o      (mismatch[3])
+      .mismatch_o      (mismatch[1])
   );
 
   // UPSET COUNTERS
@@ -163,7 +114,7 @@ module sl_slow_ctrl
       .evt_i     (evt_i),
       .clear_i   (clear_counters),
       .count_o   (count),
-      .mismatch_o(mismatch[4])
+      .mismatch_o(mismatch[2])
   );
 
   // OUTPUT FLOPS
@@ -182,7 +133,7 @@ module sl_slow_ctrl
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
       .counting_o(counting),
-      .mismatch_o(mismatch[5])
+      .mismatch_o(mismatch[3])
   );
 
   always_comb begin

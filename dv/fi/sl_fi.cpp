@@ -751,10 +751,10 @@ std::vector<Area> target_areas(const Plan& plan) {
                    {"sl_top.u_timing.u_commit.u_tcfg.", "sl_top.u_frame.u_active.", "sl_top.u_frame.u_switch.",
                     "sl_top.u_mac.u_cfg.", "sl_top.u_mac.u_switch.", "sl_top.u_norm.u_scale.", "sl_top.u_store.u_active."},
                    {cycles(rec.boundary - 2, rec.first + 1)}});
-  areas.push_back({"I2C target, transfers", {"sl_top.u_slow.u_target."}, plan.transfers});
+  areas.push_back({"I2C target, transfers", {"sl_top.u_slow.u_i2c.u_target."}, plan.transfers});
   areas.push_back({"I2C filters and register file, transfers",
-                   {"sl_top.u_slow.u_scl_filter.", "sl_top.u_slow.u_sda_filter.", "sl_top.u_slow.u_sync.",
-                    "sl_top.u_slow.u_regfile."},
+                   {"sl_top.u_slow.u_i2c.u_scl_filter.", "sl_top.u_slow.u_i2c.u_sda_filter.",
+                    "sl_top.u_slow.u_i2c.u_sync.", "sl_top.u_slow.u_regfile."},
                    plan.transfers});
   return areas;
 }

@@ -13,3 +13,4 @@ rtl/prim/sl_crc8.sv
 rtl/prim/sl_fcmd_vote.sv
 rtl/prim/sl_i2c_filter.sv
 rtl/prim/sl_i2c_target.sv
+rtl/prim/sl_i2c_port.sv
