@@ -11,6 +11,7 @@ rtl/prim/sl_sync.sv
 rtl/prim/sl_csa_tree.sv
 rtl/prim/sl_crc8.sv
 rtl/prim/sl_fcmd_vote.sv
+rtl/prim/sl_slot_phase.sv
 rtl/prim/sl_i2c_filter.sv
 rtl/prim/sl_i2c_target.sv
 rtl/prim/sl_i2c_port.sv

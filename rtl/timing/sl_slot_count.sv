@@ -38,12 +38,6 @@ module sl_slot_count
   localparam int unsigned WrDelay = CFG.pipe_depth - 1;
 
   typedef struct packed {
-    logic              run;
-    logic              armed;  // a marker was seen exactly cyc cycles ago
-    logic [CycleW-1:0] cyc;
-  } phase_t;
-
-  typedef struct packed {
     logic [SeqW-1:0] seq;
     logic [BxW-1:0] bx;
     logic [OrbitW-1:0] orbit;
@@ -57,11 +51,12 @@ module sl_slot_count
     logic [AgeW-1:0] age;
   } past_t;
 
-  logic [2:0][$bits(phase_t)-1:0] phase_copies;
   logic [2:0][$bits(xing_t)-1:0] xing_copies;
   logic [2:0][$bits(past_t)-1:0] past_copies;
-  phase_t phase_q;
-  phase_t phase_d;
+  logic run;
+  logic [CycleW-1:0] cyc;
+  logic [2:0] run_copies;
+  logic [2:0][CycleW-1:0] cyc_copies;
   logic phase_mismatch;
   xing_t xing_q;
   xing_t xing_d;
@@ -82,37 +77,25 @@ module sl_slot_count
   logic [SeqW-1:0] rd_seq;
 
   // SLOT PHASE
-  // Before the first slot the cycle counter restarts on every marker, so a
-  // marker that finds it back at 0 with armed set is exactly 11 cycles late.
-  assign first_slot = !phase_q.run && phase_q.armed && phase_q.cyc == '0 && bx_marker_i;
-  assign boundary   = phase_q.run && phase_q.cyc >= LastCyc;
-
-  always_comb begin
-    phase_d = phase_q;
-    phase_d.cyc = (phase_q.cyc >= LastCyc) ? '0 : phase_q.cyc + 1'b1;
-    if (!phase_q.run) begin
-      if (bx_marker_i) begin
-        phase_d.cyc   = CycleW'(1);
-        phase_d.armed = 1'b1;
-        phase_d.run   = first_slot;
-      end else if (phase_q.cyc == '0) begin
-        phase_d.armed = 1'b0;
-      end
-    end
-  end
-
-  sl_tmr_reg #(
-      .WIDTH($bits(phase_t))
+  /* verilator lint_off PINCONNECTEMPTY */
+  // Only the registered run flag is used here.
+  sl_slot_phase #(
+      .SLOT_CYCLES(CFG.slot_cycles)
   ) u_phase (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .d_i       ('{default: phase_d}),
-      .q_o       (phase_q),
-      .copies_o  (phase_copies),
-      .mismatch_o(phase_mismatch)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .bx_marker_i  (bx_marker_i),
+      .run_o        (run),
+      .run_next_o   (),
+      .cyc_o        (cyc),
+      .first_slot_o (first_slot),
+      .boundary_o   (boundary),
+      .run_copies_o (run_copies),
+      .cyc_copies_o (cyc_copies),
+      .phase_error_o(phase_error_o),
+      .mismatch_o   (phase_mismatch)
   );
-
-  assign phase_error_o = phase_q.run && bx_marker_i && phase_q.cyc != '0;
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // CROSSING COUNTERS
   assign bx_last = orbit_len_i - 1'b1;
@@ -122,10 +105,10 @@ module sl_slot_count
 
   always_comb begin
     xing_d = xing_q;
-    if (!phase_q.run) begin
+    if (!run) begin
       xing_d = '0;
     end else begin
-      if (phase_q.cyc == CycFcmdDecode) begin
+      if (cyc == CycFcmdDecode) begin
         xing_d.cmd = cmd_i;
       end
       if (boundary) begin
@@ -157,7 +140,7 @@ module sl_slot_count
 
   always_comb begin
     past_d = past_q;
-    if (!phase_q.run) begin
+    if (!run) begin
       past_d.sync_hist = '0;
       past_d.age = '0;
       for (int unsigned i = 0; i < WrDelay; i++) begin
@@ -189,7 +172,7 @@ module sl_slot_count
   // LINK RESET PULSE
   // The pulse sits in the last cycle of the crossing, so the lanes are
   // already down at the aligned read in cycle 0 of the next one.
-  assign link_reset_d = phase_q.run && phase_q.cyc == LastCyc - 1'b1 && xing_q.cmd == CmdLinkReset;
+  assign link_reset_d = run && cyc == LastCyc - 1'b1 && xing_q.cmd == CmdLinkReset;
 
   sl_tmr_reg #(
       .WIDTH(1)
@@ -206,22 +189,20 @@ module sl_slot_count
   for (genvar k = 0; k < 3; k++) begin : g_copy
     // Only the fields that other units see per copy are read from the copies.
     /* verilator lint_off UNUSEDSIGNAL */
-    phase_t phase_k;
-    xing_t  xing_k;
-    past_t  past_k;
+    xing_t xing_k;
+    past_t past_k;
     /* verilator lint_on UNUSEDSIGNAL */
 
-    assign phase_k = phase_t'(phase_copies[k]);
     assign xing_k = xing_t'(xing_copies[k]);
     assign past_k = past_t'(past_copies[k]);
-    assign tick_o[k] = '{cyc: phase_k.cyc, seq: xing_k.seq, run: phase_k.run};
+    assign tick_o[k] = '{cyc: cyc_copies[k], seq: xing_k.seq, run: run_copies[k]};
     assign wr_seq_o[k] = past_k.rd_hist[WrDelay-1];
     assign sync_hist_o[k] = past_k.sync_hist;
     assign out_warm_o[k] = past_k.age < AgeW'(CFG.warmup);
   end
 
-  assign cyc_o = phase_q.cyc;
-  assign run_o = phase_q.run;
+  assign cyc_o = cyc;
+  assign run_o = run;
   assign seq_o = xing_q.seq;
   assign bx_o = xing_q.bx;
   assign orbit_o = xing_q.orbit;
@@ -233,23 +214,15 @@ module sl_slot_count
 
   // The first slot's own record is written in the marker cycle, before run
   // is registered.
-  assign hist_we_o = (phase_q.run || first_slot) && phase_q.cyc == '0;
+  assign hist_we_o = (run || first_slot) && cyc == '0;
   assign xrec_o = '{bx: xing_q.bx, sync: xing_q.bx == bx_last, orbit_err: xing_q.orbit_err};
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  a_cyc_range :
-  assert property (@(posedge clk_i) disable iff (rst_ni != 3'b111) phase_q.cyc <= LastCyc);
-  a_run_holds :
-  assert property (@(posedge clk_i) disable iff (rst_ni != 3'b111) phase_q.run |=> phase_q.run);
-  a_cyc_wrap :
-  assert property (@(posedge clk_i) disable iff (rst_ni != 3'b111)
-    boundary |=> phase_q.run && phase_q.cyc == '0);
   a_bx_range :
   assert property (@(posedge clk_i) disable iff (rst_ni != 3'b111) xing_q.bx <= bx_last);
   a_link_reset_last :
-  assert property (@(posedge clk_i) disable iff (rst_ni != 3'b111)
-    link_reset_q |-> phase_q.cyc == LastCyc);
+  assert property (@(posedge clk_i) disable iff (rst_ni != 3'b111) link_reset_q |-> cyc == LastCyc);
   a_age_limit :
   assert property (@(posedge clk_i) disable iff (rst_ni != 3'b111) past_q.age <= AgeW'(AgeMax));
 `endif

@@ -8,6 +8,7 @@
 ../../../rtl/prim/sl_ram_flop.sv
 ../../../rtl/prim/sl_crc8.sv
 ../../../rtl/prim/sl_fcmd_vote.sv
+../../../rtl/prim/sl_slot_phase.sv
 ../../../rtl/macros/fakeram7_64x256.sv
 ../../../rtl/px/timing/sl_px_fcmd_decode.sv
 ../../../rtl/px/timing/sl_px_slot_count.sv

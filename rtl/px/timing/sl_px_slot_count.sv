@@ -36,12 +36,6 @@ module sl_px_slot_count
   localparam logic [SinceW-1:0] SinceMax = '1;
 
   typedef struct packed {
-    logic              run;
-    logic              armed;  // a marker was seen exactly cyc cycles ago
-    logic [CycleW-1:0] cyc;
-  } phase_t;
-
-  typedef struct packed {
     logic [TsW-1:0]    seq;
     logic [SinceW-1:0] since;
     logic [BxW-1:0]    bx;
@@ -54,11 +48,13 @@ module sl_px_slot_count
     sl_px_trig_t trig;
   } pulse_t;
 
-  logic [2:0][$bits(phase_t)-1:0] phase_copies;
   logic [2:0][$bits(xing_t)-1:0] xing_copies;
   logic [2:0][$bits(pulse_t)-1:0] pulse_copies;
-  phase_t phase_q;
-  phase_t phase_d;
+  logic run;
+  logic run_next;
+  logic [CycleW-1:0] cyc;
+  logic [2:0] run_copies;
+  logic [2:0][CycleW-1:0] cyc_copies;
   logic phase_mismatch;
   xing_t xing_q;
   xing_t xing_d;
@@ -70,44 +66,31 @@ module sl_px_slot_count
   logic [TsW-1:0] ts_q;
   logic ts_mismatch;
 
-  logic first_slot;
   logic boundary;
   logic [BxW-1:0] bx_last;
   logic orbit_wrap;
   logic [BxW-1:0] bx_next;
 
   // SLOT PHASE
-  // Before the first slot the cycle counter restarts on every marker, so a
-  // marker that finds it back at 0 with armed set is exactly one slot late.
-  assign first_slot = !phase_q.run && phase_q.armed && phase_q.cyc == '0 && bx_marker_i;
-  assign boundary   = phase_q.run && phase_q.cyc == LastCyc;
-
-  always_comb begin
-    phase_d = phase_q;
-    phase_d.cyc = (phase_q.cyc >= LastCyc) ? '0 : phase_q.cyc + 1'b1;
-    if (!phase_q.run) begin
-      if (bx_marker_i) begin
-        phase_d.cyc   = CycleW'(1);
-        phase_d.armed = 1'b1;
-        phase_d.run   = first_slot;
-      end else if (phase_q.cyc == '0) begin
-        phase_d.armed = 1'b0;
-      end
-    end
-  end
-
-  sl_tmr_reg #(
-      .WIDTH($bits(phase_t))
+  /* verilator lint_off PINCONNECTEMPTY */
+  // No history is written in the marker cycle of the first slot here.
+  sl_slot_phase #(
+      .SLOT_CYCLES(CFG.slot_cycles)
   ) u_phase (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .d_i       ('{default: phase_d}),
-      .q_o       (phase_q),
-      .copies_o  (phase_copies),
-      .mismatch_o(phase_mismatch)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .bx_marker_i  (bx_marker_i),
+      .run_o        (run),
+      .run_next_o   (run_next),
+      .cyc_o        (cyc),
+      .first_slot_o (),
+      .boundary_o   (boundary),
+      .run_copies_o (run_copies),
+      .cyc_copies_o (cyc_copies),
+      .phase_error_o(phase_error_o),
+      .mismatch_o   (phase_mismatch)
   );
-
-  assign phase_error_o = phase_q.run && bx_marker_i && phase_q.cyc != '0;
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // CROSSING COUNTERS
   assign bx_last = orbit_len_i - 1'b1;
@@ -116,7 +99,7 @@ module sl_px_slot_count
 
   always_comb begin
     xing_d = xing_q;
-    if (!phase_q.run) begin
+    if (!run) begin
       xing_d = '0;
     end else if (boundary) begin
       xing_d.seq = xing_q.seq + 1'b1;
@@ -179,7 +162,7 @@ module sl_px_slot_count
   // TIMESTAMP FOR THE MATRIX
   // A hit latched before the first slot carries 511 and is late in every
   // crossing, so ts leaves 511 only with the slot running.
-  assign ts_d = phase_d.run ? xing_d.seq : '1;
+  assign ts_d = run_next ? xing_d.seq : '1;
 
   /* verilator lint_off PINCONNECTEMPTY */
   // The port takes the majority.
@@ -200,17 +183,15 @@ module sl_px_slot_count
   for (genvar k = 0; k < 3; k++) begin : g_copy
     // Only the fields that other units see per copy are read from the copies.
     /* verilator lint_off UNUSEDSIGNAL */
-    phase_t phase_k;
     xing_t  xing_k;
     /* verilator lint_on UNUSEDSIGNAL */
     pulse_t pulse_k;
 
-    assign phase_k = phase_t'(phase_copies[k]);
     assign xing_k = xing_t'(xing_copies[k]);
     assign pulse_k = pulse_t'(pulse_copies[k]);
     assign tick_o[k] = '{
-            running: phase_k.run,
-            cyc: phase_k.cyc,
+            running: run_copies[k],
+            cyc: cyc_copies[k],
             seq: xing_k.seq,
             since: xing_k.since
         };
@@ -220,8 +201,8 @@ module sl_px_slot_count
     assign since_copies_o[k] = xing_k.since;
   end
 
-  assign run_o = phase_q.run;
-  assign cyc_o = phase_q.cyc;
+  assign run_o = run;
+  assign cyc_o = cyc;
   assign boundary_o = boundary;
   assign seq_o = xing_q.seq;
   assign since_o = xing_q.since;
@@ -239,11 +220,6 @@ module sl_px_slot_count
     else $error("sl_px_slot_count: the decode must sit in the last cycle of the slot");
   end
 
-  a_run_holds :
-  assert property (@(posedge clk_i) disable iff (rst_ni != 3'b111) phase_q.run |=> phase_q.run);
-  a_cyc_wrap :
-  assert property (@(posedge clk_i) disable iff (rst_ni != 3'b111)
-    boundary |=> phase_q.run && phase_q.cyc == '0);
   a_bx_label :
   assert property (@(posedge clk_i) disable iff (rst_ni != 3'b111) xing_q.bx != SkipBx);
   a_bx_range :
@@ -252,7 +228,7 @@ module sl_px_slot_count
   ) [* 16] |-> xing_q.bx <= bx_last);
   a_pulse_c0 :
   assert property (@(posedge clk_i) disable iff (rst_ni != 3'b111)
-    pulse_q != '0 |-> phase_q.run && phase_q.cyc == '0);
+    pulse_q != '0 |-> run && cyc == '0);
   a_since_start :
   assert property (@(posedge clk_i) disable iff (rst_ni != 3'b111)
     pulse_q.cmd.resync |-> xing_q.since == '0);
@@ -262,10 +238,9 @@ module sl_px_slot_count
   ) + 1'b1);
   a_ts_seq :
   assert property (@(posedge clk_i) disable iff (rst_ni != 3'b111)
-    phase_q.run && phase_q.cyc != '0 |-> ts_q == xing_q.seq);
+    run && cyc != '0 |-> ts_q == xing_q.seq);
   a_seq_hold :
-  assert property (@(posedge clk_i) disable iff (rst_ni != 3'b111)
-    phase_q.run && !boundary |=> $stable(
+  assert property (@(posedge clk_i) disable iff (rst_ni != 3'b111) run && !boundary |=> $stable(
       xing_q
   ));
 `endif

@@ -468,8 +468,8 @@ module tb_sl_px_timing;
           dut.u_count.u_xing.g_copy[1].copy_q[idx] = !dut.u_count.u_xing.g_copy[1].copy_q[idx];
         end
         1: begin
-          idx = $urandom_range($bits(dut.u_count.u_phase.g_copy[0].copy_q) - 1);
-          dut.u_count.u_phase.g_copy[2].copy_q[idx] = !dut.u_count.u_phase.g_copy[2].copy_q[idx];
+          idx = $urandom_range($bits(dut.u_count.u_phase.u_state.g_copy[0].copy_q) - 1);
+          dut.u_count.u_phase.u_state.g_copy[2].copy_q[idx] = !dut.u_count.u_phase.u_state.g_copy[2].copy_q[idx];
         end
         2: begin
           idx = $urandom_range($bits(dut.u_count.u_pulse.g_copy[0].copy_q) - 1);
