@@ -741,7 +741,8 @@ std::vector<Area> target_areas(const Plan& plan) {
   const CommitRecord& rec = plan.commit;
   auto cycles = [](int first, int last) { return std::make_pair(int64_t(first) * kSlotCycles, int64_t(last + 1) * kSlotCycles); };
   areas.push_back({"commit state, commit pending",
-                   {"sl_top.u_timing.u_commit.", "sl_top.u_slow.u_regfile.u_commit.", "sl_top.u_slow.u_regfile.u_ctrl."},
+                   {"sl_top.u_timing.u_commit.", "sl_top.u_slow.u_regfile.u_commit.", "sl_top.u_slow.u_regfile.u_ctrl.",
+                    "sl_top.u_slow.u_regfile.u_error."},
                    {cycles(rec.landed_lo, rec.pending_end_hi)}});
   areas.push_back({"loader and weight bus, loading",
                    {"sl_top.u_store.u_loader.", "sl_top.u_store.u_bus.", "sl_top.u_store.u_port.", "sl_top.u_store.u_win."},

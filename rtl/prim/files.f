@@ -1,6 +1,7 @@
 rtl/prim/sl_prim_pkg.sv
 rtl/prim/sl_voter.sv
 rtl/prim/sl_tmr_reg.sv
+rtl/prim/sl_error_reg.sv
 rtl/prim/sl_release_mask.sv
 rtl/prim/sl_secded_enc.sv
 rtl/prim/sl_secded_dec.sv

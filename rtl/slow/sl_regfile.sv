@@ -146,10 +146,9 @@ module sl_regfile
   typedef struct packed {
     logic [Lanes-1:0] lane_enable;
     logic [Lanes-1:0] lane_realign;
-    logic [7:0] error;
   } ctrl_t;
 
-  localparam ctrl_t CtrlReset = '{lane_enable: '1, lane_realign: '0, error: '0};
+  localparam ctrl_t CtrlReset = '{lane_enable: '1, lane_realign: '0};
 
   // Upper bytes held by a read of the lowest byte
   typedef struct packed {
@@ -195,7 +194,8 @@ module sl_regfile
   capture_t capture_q;
   capture_t capture_d;
   logic [2:0] commit_copies;
-  logic [3:0] tmr_mismatch;
+  logic [7:0] error;
+  logic [4:0] tmr_mismatch;
   logic window_mismatch;
 
   logic pending;
@@ -370,10 +370,6 @@ module sl_regfile
         default: ;
       endcase
     end
-    if (control_we && req_i.wdata[CtrlClearErrors]) begin
-      ctrl_d.error = '0;
-    end
-    ctrl_d.error = ctrl_d.error | error_set;
   end
 
   /* verilator lint_off PINCONNECTEMPTY */
@@ -390,6 +386,17 @@ module sl_regfile
       .mismatch_o(tmr_mismatch[1])
   );
   /* verilator lint_on PINCONNECTEMPTY */
+
+  sl_error_reg #(
+      .WIDTH(8)
+  ) u_error (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .set_i     (error_set),
+      .clear_i   (control_we && req_i.wdata[CtrlClearErrors]),
+      .error_o   (error),
+      .mismatch_o(tmr_mismatch[4])
+  );
 
   // COMMIT REQUEST
   /* verilator lint_off PINCONNECTEMPTY */
@@ -477,7 +484,7 @@ module sl_regfile
         global_rdata = {2'b00, init_done, set_id_i, active_bank, running_i, loaded_i, pending};
       end
       AddrCommitState[7:0]: global_rdata = 8'(commit_i);
-      AddrError[7:0]: global_rdata = ctrl_q.error;
+      AddrError[7:0]: global_rdata = error;
       AddrLatency[7:0]: global_rdata = 8'(shadow_q.tcfg.latency);
       AddrAlign[7:0]: global_rdata = 8'(shadow_q.tcfg.align);
       AddrOrbitLen[7:0]: global_rdata = shadow_q.tcfg.orbit_len[7:0];

@@ -122,8 +122,7 @@ module sl_px_regfile
 
   sl_px_rcfg_t shadow_q;
   sl_px_rcfg_t shadow_d;
-  logic [7:0] error_q;
-  logic [7:0] error_d;
+  logic [7:0] error;
   capture_t capture_q;
   capture_t capture_d;
   logic [2:0] tmr_mismatch;
@@ -200,32 +199,23 @@ module sl_px_regfile
   /* verilator lint_on PINCONNECTEMPTY */
 
   // STICKY ERRORS
-  // A new error in the cycle of CLEAR_ERRORS stays set.
   always_comb begin
     error_set = '0;
     error_set[ErrConfigRefused] = cfg_refused_i;
     error_set[ErrSkipOverflow] = skip_lost_i;
     error_set[ErrUnmapped] = rd_unmapped || wr_unmapped;
-    error_d = error_q;
-    if (control_we && req_i.wdata[CtrlClearErrors]) begin
-      error_d = '0;
-    end
-    error_d = error_d | error_set;
   end
 
-  /* verilator lint_off PINCONNECTEMPTY */
-  // Only the voted value is used.
-  sl_tmr_reg #(
+  sl_error_reg #(
       .WIDTH(8)
   ) u_error (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
-      .d_i       ('{default: error_d}),
-      .q_o       (error_q),
-      .copies_o  (),
+      .set_i     (error_set),
+      .clear_i   (control_we && req_i.wdata[CtrlClearErrors]),
+      .error_o   (error),
       .mismatch_o(tmr_mismatch[1])
   );
-  /* verilator lint_on PINCONNECTEMPTY */
 
   // CAPTURE FOR ATOMIC READS
   always_comb begin
@@ -274,7 +264,7 @@ module sl_px_regfile
         AddrId[7:0]: global_rdata = IdValue;
         AddrVersion[7:0]: global_rdata = VersionValue;
         AddrStatus[7:0]: global_rdata = {6'b0, busy_i, running_i};
-        AddrError[7:0]: global_rdata = error_q;
+        AddrError[7:0]: global_rdata = error;
         AddrBx[7:0]: global_rdata = bx_i[7:0];
         AddrBx[7:0] + 8'd1: global_rdata = 8'(capture_q.bx);
         AddrOrbitCount[7:0]: global_rdata = orbit_i[7:0];
@@ -335,14 +325,7 @@ module sl_px_regfile
   ));
   a_unmapped_flag :
   assert property (@(posedge clk_i) disable iff (rst_ni != 3'b111)
-    rd_unmapped || wr_unmapped |=> error_q[ErrUnmapped]);
-  a_error_sticky :
-  assert property (@(posedge clk_i) disable iff (rst_ni != 3'b111)
-    !(control_we && req_i.wdata[CtrlClearErrors]) |=> (error_q & $past(
-      error_q
-  )) == $past(
-      error_q
-  ));
+    rd_unmapped || wr_unmapped |=> error[ErrUnmapped]);
   a_rdata_zero :
   assert property (@(posedge clk_i) disable iff (rst_ni != 3'b111)
     rd_unmapped |-> rsp_o.rdata == '0);

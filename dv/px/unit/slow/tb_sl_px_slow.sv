@@ -908,7 +908,7 @@ module tb_sl_px_slow;
       case (d % 3)
         0: dut.u_counters.u_count.g_copy[1].copy_q[UpsetBit] = 1'b1;
         1: dut.u_regfile.u_shadow.g_copy[2].copy_q[3] = !dut.u_regfile.u_shadow.g_copy[2].copy_q[3];
-        default: dut.u_regfile.u_error.g_copy[0].copy_q[4] = 1'b1;
+        default: dut.u_regfile.u_error.u_flags.g_copy[0].copy_q[4] = 1'b1;
       endcase
       @(negedge clk);
       if (evt_dut[EvTmrSlow] !== 1'b1) begin
