@@ -96,6 +96,25 @@ Building blocks
      - Levels of 3:2 compressors, no carry-propagate add. The output rows
        add up to the input rows modulo ``2^WIDTH``. Used by the normalizer
        sum, the normalizer multipliers and the MAC trees.
+   * - ``sl_slot_phase #(SLOT_CYCLES)``
+     - ``clk_i``, ``rst_ni[2:0]``, ``bx_marker_i``, ``run_o``,
+       ``run_next_o``, ``cyc_o``, ``first_slot_o``, ``boundary_o``,
+       ``run_copies_o``, ``cyc_copies_o``, ``phase_error_o``, ``mismatch_o``
+     - Triplicated slot phase. The cycle counter restarts on every marker
+       until a marker comes exactly one slot after the previous one, and
+       then runs freely. ``boundary_o`` is the last cycle of a running
+       crossing and ``phase_error_o`` a marker off cycle 0 once running.
+   * - ``sl_i2c_port #(reg_req_t, reg_rsp_t, STABLE, SDA_SKEW, ADDR_HIGH)``
+     - ``clk_i``, ``rst_ni[2:0]``, ``rst_vote_ni``, ``scl_i``, ``sda_i``,
+       ``addr_i[2:0]``, ``req_o``, ``rsp_i``, ``pull_o``, ``mismatch_o``
+     - Pin synchronizers, a spike filter per line in which a new level must
+       hold ``STABLE`` cycles, with SDA delayed ``SDA_SKEW`` cycles more, and
+       the I2C target at address ``{ADDR_HIGH, addr_i}``.
+   * - ``sl_error_reg #(WIDTH)``
+     - ``clk_i``, ``rst_ni[2:0]``, ``set_i``, ``clear_i``, ``error_o``,
+       ``mismatch_o``
+     - Triplicated sticky error flags. A flag set in the cycle of a clear
+       stays set.
 
 Triplicated flops carry a ``keep`` attribute so that synthesis does not
 merge the copies, and the three reset synchronizers are kept apart the same
@@ -224,6 +243,7 @@ in the check state and sends its check pulse once ``init_done`` is set.
      - ``sl_evt_t``
      - timing, fast-command, orbit, history and marker events
 
+The slot phase comes from ``sl_slot_phase``, which Shoreline-PX uses too.
 The crossing history is a 16-entry SEC-DED flop array of ``sl_xrec_t``
 written in ``c0`` of every crossing at ``seq mod 16``. It has two read
 ports, one for ``rd_seq`` and one for ``out_seq``.
@@ -345,9 +365,11 @@ Outputs: ``sda_oe_o``, ``fcfg_o`` (voted shadow), ``tcfg_shadow_o``,
 ``commit_req_o[2:0]``, ``lane_enable_o``, ``lane_realign_o``, ``wreq_o``,
 ``evt_o``.
 
-The I2C target has triplicated state, shift and address registers. The
-register file, counters and error flags are triplicated with voter
-feedback. The register request and response, and the weight window request
+The pins reach the I2C target through ``sl_i2c_port``, with spike filters
+of 24 cycles and the upper address bits ``0b0110``. Shoreline-PX uses the
+same port with its own filter length and address. The I2C target has
+triplicated state, shift and address registers. The register file, counters
+and error flags (``sl_error_reg``) are triplicated with voter feedback. The register request and response, and the weight window request
 and response, are the type parameters ``reg_req_t``, ``reg_rsp_t``,
 ``wreq_t`` and ``wrsp_t``.
 

@@ -208,7 +208,8 @@ Timing
 ``sl_px_timing`` holds the slot phase (run flag, marker seen, cycle), the
 crossing state (sequence number, ``since``, BX, orbit, event number), the
 command pulses, ``ts`` and the active run configuration, each in a
-triplicated register with voter feedback. One ``sl_fcmd_vote`` samples
+triplicated register with voter feedback. The slot phase is the shared
+``sl_slot_phase``. One ``sl_fcmd_vote`` samples
 ``fcmd`` in cycles 4 to 6 and decodes in cycle 7, which is also the last
 cycle of the slot, so the decoded command feeds the next value of every
 copy at the edge into cycle 0 of crossing ``k + 1``. Counters, pulses and
@@ -484,12 +485,13 @@ one cycle. It is the longest path of the two units.
 Slow control
 ------------
 
-``sl_px_slow_ctrl`` puts the shared I2C target (upper address bits
-``0b0101``) behind two-flop synchronizers and spike filters of 18 cycles.
-SDA is filtered two cycles later than SCL, as in the autoencoder. The
-register file keeps the shadow set (reset values ``RcfgReset``), the
-sticky error bits and the captured upper bytes of the multi-byte live
-values in triplicated registers. The 45 counters are one triplicated
+``sl_px_slow_ctrl`` takes the pins through ``sl_i2c_port``, the two-flop
+synchronizers, spike filters and I2C target shared with the autoencoder,
+here with upper address bits ``0b0101`` and filters of 18 cycles. SDA is
+filtered two cycles later than SCL, as in the autoencoder. The register
+file keeps the shadow set (reset values ``RcfgReset``) and the captured
+upper bytes of the multi-byte live values in triplicated registers, and the
+sticky error bits in the shared ``sl_error_reg``. The 45 counters are one triplicated
 register of 16-bit saturating counts. A clear wins over an event in the
 same cycle.
 
