@@ -72,7 +72,8 @@ handful of times.
      - Flops
      - Time
    * - Commit state
-     - ``u_timing.u_commit``, ``u_slow.u_regfile.u_commit`` and ``u_ctrl``
+     - ``u_timing.u_commit``, ``u_slow.u_regfile.u_commit``, ``u_ctrl`` and
+       ``u_error``
      - from the commit write landing to the end of the copy
    * - Loader and weight bus
      - ``u_store.u_loader``, ``u_bus``, ``u_port`` and ``u_win``
@@ -85,10 +86,11 @@ handful of times.
        ``u_switch``, ``u_norm.u_scale``, ``u_store.u_active``
      - two crossings before the orbit boundary to one after ``x_0``
    * - I2C target
-     - ``u_slow.u_target``
+     - ``u_slow.u_i2c.u_target``
      - during the three transfers
    * - I2C filters and register file
-     - ``u_slow.u_scl_filter``, ``u_sda_filter``, ``u_sync`` and ``u_regfile``
+     - ``u_slow.u_i2c.u_scl_filter``, ``u_sda_filter`` and ``u_sync``, and
+       ``u_slow.u_regfile``
      - during the three transfers
 
 A flip during a transfer whose state has not recovered by the end of the
