@@ -89,7 +89,7 @@ handful of times.
      - ``u_slow.u_i2c.u_target``
      - during the three transfers
    * - I2C filters and register file
-     - ``u_slow.u_i2c.u_scl_filter``, ``u_sda_filter`` and ``u_sync``, and
+     - ``u_slow.u_i2c.g_chain[k]`` (synchronizers and spike filters) and
        ``u_slow.u_regfile``
      - during the three transfers
 

@@ -107,8 +107,9 @@ Building blocks
    * - ``sl_i2c_port #(reg_req_t, reg_rsp_t, STABLE, SDA_SKEW, ADDR_HIGH)``
      - ``clk_i``, ``rst_ni[2:0]``, ``rst_vote_ni``, ``scl_i``, ``sda_i``,
        ``addr_i[2:0]``, ``req_o``, ``rsp_i``, ``pull_o``, ``mismatch_o``
-     - Pin synchronizers, a spike filter per line in which a new level must
-       hold ``STABLE`` cycles, with SDA delayed ``SDA_SKEW`` cycles more, and
+     - Three chains of pin synchronizers and spike filters, in which a new
+       level must hold ``STABLE`` cycles, with SDA delayed ``SDA_SKEW``
+       cycles more. The filtered levels are voted, and the voted lines drive
        the I2C target at address ``{ADDR_HIGH, addr_i}``.
    * - ``sl_error_reg #(WIDTH)``
      - ``clk_i``, ``rst_ni[2:0]``, ``set_i``, ``clear_i``, ``error_o``,
@@ -367,7 +368,14 @@ Outputs: ``sda_oe_o``, ``fcfg_o`` (voted shadow), ``tcfg_shadow_o``,
 
 The pins reach the I2C target through ``sl_i2c_port``, with spike filters
 of 24 cycles and the upper address bits ``0b0110``. Shoreline-PX uses the
-same port with its own filter length and address. The I2C target has
+same port with its own filter length and address. Each pin goes through
+three synchronizer and filter chains whose outputs are voted. With one
+chain, a flip in a synchronizer during an SCL fall restarts the filter and
+delays the filtered edge past the SDA skew, so a controller with zero data
+hold (which the I2C specification allows) would be seen sending a START or
+STOP. The voted edges follow the chain that is second to change, and the
+chains may differ for a cycle at every pin edge, so their disagreement is
+not counted as an upset. The I2C target has
 triplicated state, shift and address registers. The register file, counters
 and error flags (``sl_error_reg``) are triplicated with voter feedback. The register request and response, and the weight window request
 and response, are the type parameters ``reg_req_t``, ``reg_rsp_t``,
@@ -399,8 +407,8 @@ Hardening map
      - none
      - at most one frame spoiled
    * - Fast-command, link and I2C pins
-     - three-sample vote, spike filter
-     - a single transient has no effect
+     - three-sample vote, spike filter, three voted I2C pin chains
+     - a single transient or synchronizer flip has no effect
    * - Output strobe register
      - three copies voted at the port
      - outvoted, no strobe lost or added

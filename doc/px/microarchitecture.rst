@@ -485,10 +485,11 @@ one cycle. It is the longest path of the two units.
 Slow control
 ------------
 
-``sl_px_slow_ctrl`` takes the pins through ``sl_i2c_port``, the two-flop
-synchronizers, spike filters and I2C target shared with the autoencoder,
-here with upper address bits ``0b0101`` and filters of 18 cycles. SDA is
-filtered two cycles later than SCL, as in the autoencoder. The register
+``sl_px_slow_ctrl`` takes the pins through ``sl_i2c_port``, the three voted
+chains of two-flop synchronizers and spike filters and the I2C target shared
+with the autoencoder, here with upper address bits ``0b0101`` and filters
+of 18 cycles. SDA is filtered two cycles later than SCL, as in the
+autoencoder, and one synchronizer flip cannot move a filtered edge. The register
 file keeps the shadow set (reset values ``RcfgReset``) and the captured
 upper bytes of the multi-byte live values in triplicated registers, and the
 sticky error bits in the shared ``sl_error_reg``. The 45 counters are one triplicated

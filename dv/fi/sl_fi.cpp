@@ -754,8 +754,7 @@ std::vector<Area> target_areas(const Plan& plan) {
                    {cycles(rec.boundary - 2, rec.first + 1)}});
   areas.push_back({"I2C target, transfers", {"sl_top.u_slow.u_i2c.u_target."}, plan.transfers});
   areas.push_back({"I2C filters and register file, transfers",
-                   {"sl_top.u_slow.u_i2c.u_scl_filter.", "sl_top.u_slow.u_i2c.u_sda_filter.",
-                    "sl_top.u_slow.u_i2c.u_sync.", "sl_top.u_slow.u_regfile."},
+                   {"sl_top.u_slow.u_i2c.g_chain[", "sl_top.u_slow.u_regfile."},
                    plan.transfers});
   return areas;
 }

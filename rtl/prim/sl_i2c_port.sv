@@ -20,55 +20,105 @@ module sl_i2c_port
     output logic           mismatch_o
 );
 
-  logic [1:0] pins;
+  // Chain fields of the line vote
+  localparam int unsigned SclLevel = 3;
+  localparam int unsigned SclNext = 2;
+  localparam int unsigned SdaLevel = 1;
+  localparam int unsigned SdaNext = 0;
+
+  logic [2:0][3:0] lines;  // per chain: level and next level of both lines
+  logic [3:0] voted;
+  logic [2:0][1:0] filter_mismatch;
+  logic target_mismatch;
   logic scl;
   logic scl_rise;
   logic scl_fall;
   logic sda;
   logic sda_rise;
   logic sda_fall;
-  logic [2:0] mismatch;
 
-  // PIN SYNCHRONIZERS
-  sl_sync #(
-      .WIDTH      (2),
-      .RESET_VALUE(2'b11)
-  ) u_sync (
-      .clk_i (clk_i),
-      .rst_ni(rst_vote_ni),
-      .d_i   ({scl_i, sda_i}),
-      .q_o   (pins)
-  );
+  // PIN CHAINS
+  // Each line goes through three synchronizers and three spike filters. A
+  // flip in one chain during an edge moves only that chain's filtered edge,
+  // so the voted SCL and SDA keep their order and the SDA skew still holds.
+  for (genvar k = 0; k < 3; k++) begin : g_chain
+    logic [1:0] pins;
+    logic scl_level;
+    logic scl_up;
+    logic scl_down;
+    logic sda_level;
+    logic sda_up;
+    logic sda_down;
 
-  // SPIKE FILTERS
-  // SDA is filtered later than SCL. A controller with zero hold time changes
-  // SDA together with the SCL fall, and the skew keeps the two synchronizers
-  // from turning that into a START or STOP.
-  sl_i2c_filter #(
-      .STABLE(STABLE),
-      .SKEW  (0)
-  ) u_scl_filter (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .line_i    (pins[1]),
-      .level_o   (scl),
-      .rise_o    (scl_rise),
-      .fall_o    (scl_fall),
-      .mismatch_o(mismatch[0])
-  );
+    sl_sync #(
+        .WIDTH      (2),
+        .RESET_VALUE(2'b11)
+    ) u_sync (
+        .clk_i (clk_i),
+        .rst_ni(rst_vote_ni),
+        .d_i   ({scl_i, sda_i}),
+        .q_o   (pins)
+    );
 
-  sl_i2c_filter #(
-      .STABLE(STABLE),
-      .SKEW  (SDA_SKEW)
-  ) u_sda_filter (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .line_i    (pins[0]),
-      .level_o   (sda),
-      .rise_o    (sda_rise),
-      .fall_o    (sda_fall),
-      .mismatch_o(mismatch[1])
+    // SDA is filtered later than SCL. A controller with zero hold time
+    // changes SDA together with the SCL fall, and the skew keeps the two
+    // synchronizers from turning that into a START or STOP.
+    sl_i2c_filter #(
+        .STABLE(STABLE),
+        .SKEW  (0)
+    ) u_scl_filter (
+        .clk_i     (clk_i),
+        .rst_ni    (rst_ni),
+        .line_i    (pins[1]),
+        .level_o   (scl_level),
+        .rise_o    (scl_up),
+        .fall_o    (scl_down),
+        .mismatch_o(filter_mismatch[k][0])
+    );
+
+    sl_i2c_filter #(
+        .STABLE(STABLE),
+        .SKEW  (SDA_SKEW)
+    ) u_sda_filter (
+        .clk_i     (clk_i),
+        .rst_ni    (rst_ni),
+        .line_i    (pins[0]),
+        .level_o   (sda_level),
+        .rise_o    (sda_up),
+        .fall_o    (sda_down),
+        .mismatch_o(filter_mismatch[k][1])
+    );
+
+    always_comb begin
+      lines[k] = '0;
+      lines[k][SclLevel] = scl_level;
+      lines[k][SclNext] = scl_up || (scl_level && !scl_down);
+      lines[k][SdaLevel] = sda_level;
+      lines[k][SdaNext] = sda_up || (sda_level && !sda_down);
+    end
+  end
+
+  // LINE VOTE
+  // The edges come from the voted level and voted next level, so they agree
+  // with the level even when the chains resolve an edge in different cycles.
+  // The chains differ for a cycle at edges of the pins, so their disagreement
+  // is not an upset.
+  /* verilator lint_off PINCONNECTEMPTY */
+  sl_voter #(
+      .WIDTH(4)
+  ) u_vote (
+      .in_i      (lines),
+      .out_o     (voted),
+      .mismatch_o()
   );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign scl = voted[SclLevel];
+  assign scl_rise = voted[SclNext] && !voted[SclLevel];
+  assign scl_fall = !voted[SclNext] && voted[SclLevel];
+  assign sda = voted[SdaLevel];
+  assign sda_rise = voted[SdaNext] && !voted[SdaLevel];
+  assign sda_fall = !voted[SdaNext] && voted[SdaLevel];
 
   // I2C TARGET
   sl_i2c_target #(
@@ -88,10 +138,10 @@ module sl_i2c_port
       .req_o     (req_o),
       .rsp_i     (rsp_i),
       .pull_o    (pull_o),
-      .mismatch_o(mismatch[2])
+      .mismatch_o(target_mismatch)
   );
 
-  assign mismatch_o = |mismatch;
+  assign mismatch_o = |filter_mismatch || target_mismatch;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -100,6 +150,12 @@ module sl_i2c_port
     else $error("sl_i2c_port: SDA must be filtered behind SCL");
   end
 
+  a_scl_edge_level :
+  assert property (@(posedge clk_i) disable iff (rst_ni != 3'b111)
+    (scl_rise |=> scl) and (scl_fall |=> !scl));
+  a_sda_edge_level :
+  assert property (@(posedge clk_i) disable iff (rst_ni != 3'b111)
+    (sda_rise |=> sda) and (sda_fall |=> !sda));
   a_req_on_scl_edge :
   assert property (@(posedge clk_i) disable iff (rst_ni != 3'b111) req_o.valid |-> $past(
       scl_rise || scl_fall

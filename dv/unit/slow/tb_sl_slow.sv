@@ -504,6 +504,14 @@ module tb_sl_slow;
   realtime t_setup = 50;
   logic spikes = 1'b0;
 
+  typedef enum int {
+    CornerEither,
+    CornerHold,
+    CornerSetup
+  } corner_e;
+
+  corner_e corner = CornerEither;
+
   task automatic spike_scl();
     scl_spike = 1'b1;
     #(SpikeWidth);
@@ -522,6 +530,8 @@ module tb_sl_slow;
     realtime lead;
     realtime spent;
     lead  = $urandom_range(1) ? 0 : t_low - t_setup;
+    if (corner == CornerHold) lead = 0;
+    if (corner == CornerSetup) lead = t_low - t_setup;
     spent = 0;
     if (lead == 0 && drive) sda_drv = value;
     if (spikes) begin
@@ -634,6 +644,38 @@ module tb_sl_slow;
     end
     if (stop) bus_stop();
   endtask
+
+  // SYNCHRONIZER UPSETS
+  // One flip in the synchronizer of one pin chain after every SCL fall or
+  // controller SDA change, in the cycles where it moves that chain's edge.
+  logic upset_scl = 1'b0;
+  logic upset_sda = 1'b0;
+  int sync_upsets = 0;
+
+  task automatic flip_sync(input int chain, input int line);
+    case (chain)
+      0: dut.u_i2c.g_chain[0].u_sync.sync_q[line] = !dut.u_i2c.g_chain[0].u_sync.sync_q[line];
+      1: dut.u_i2c.g_chain[1].u_sync.sync_q[line] = !dut.u_i2c.g_chain[1].u_sync.sync_q[line];
+      default: dut.u_i2c.g_chain[2].u_sync.sync_q[line] = !dut.u_i2c.g_chain[2].u_sync.sync_q[line];
+    endcase
+    sync_upsets++;
+  endtask
+
+  always @(negedge scl_drv) begin
+    if (upset_scl) begin
+      repeat ($urandom_range(1, 6)) @(posedge clk);
+      #0.1;
+      flip_sync($urandom_range(2), 1);
+    end
+  end
+
+  always @(sda_drv) begin
+    if (upset_sda) begin
+      repeat ($urandom_range(19, 26)) @(posedge clk);
+      #0.1;
+      flip_sync($urandom_range(2), 0);
+    end
+  end
 
   // BUS PROCESS
   // Every transfer runs in this one process and the tasks below only hand it
@@ -1139,6 +1181,27 @@ module tb_sl_slow;
     check_outputs("spikes");
   endtask
 
+  // A controller with zero data hold and one with the minimum setup, each
+  // with a synchronizer flip at every edge
+  task automatic test_sync_upsets();
+    logic [7:0] data[$];
+    for (int pass = 0; pass < 2; pass++) begin
+      data = {};
+      for (int i = 0; i < 4; i++) data.push_back(8'($urandom()));
+      corner = pass == 0 ? CornerHold : CornerSetup;
+      upset_scl = pass == 0;
+      upset_sda = pass == 1;
+      reg_write(16'h0050, data);
+      reg_check(16'h0050, 4);
+      upset_scl = 1'b0;
+      upset_sda = 1'b0;
+      wait_cycles(30);
+    end
+    corner = CornerEither;
+    if (sync_upsets < 100) fail($sformatf("only %0d synchronizer upsets planted", sync_upsets));
+    check_outputs("synchronizer upsets");
+  endtask
+
   task automatic test_abandon();
     logic unused;
     logic ack;
@@ -1241,6 +1304,7 @@ module tb_sl_slow;
     test_atomic_read();
     test_sync_pulse();
     test_spikes();
+    test_sync_upsets();
     test_abandon();
     test_standard_mode();
     test_reset_in_transfer();
