@@ -260,7 +260,7 @@ bool enumerate(VerilatedContext& context, const std::string& list, FlopTable* ta
       const std::string copy = ".g_copy[" + std::to_string(k) + "].copy_q";
       if (flop.name == "sl_px_top.u_slow_ctrl.u_counters.u_count" + copy) table->counters[k] = &flop;
       if (flop.name == "sl_px_top.u_timing.u_count.u_ts" + copy) table->ts_copies.push_back(&flop);
-      if (flop.name == "sl_px_top.u_slow_ctrl.u_regfile.u_error" + copy) table->errors[k] = &flop;
+      if (flop.name == "sl_px_top.u_slow_ctrl.u_regfile.u_error.u_flags" + copy) table->errors[k] = &flop;
     }
   }
   for (int p = 0; p < kNumPools; p++) {
