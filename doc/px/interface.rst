@@ -764,7 +764,8 @@ Upsets
 
 These rules hold for a single flip of any flop of the block:
 
-- No flip moves ``out_strobe`` or ``ts``, and none sets an ``ERROR`` bit.
+- No flip moves ``out_strobe``, ``ts`` or ``hit_ready``, and none sets an
+  ``ERROR`` bit.
 - A flip in triplicated or ECC-protected state changes no event. No event
   or hit is lost, duplicated, reordered, corrupted or delayed, and
   ``busy`` does not move.
