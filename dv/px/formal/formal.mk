@@ -2,7 +2,8 @@
 PX_FORMAL_BUILD := $(BUILD)/px/formal
 PX_FORMAL_PROOFS := lane-pointers:sl_px_lane.sby:pointers lane-record:sl_px_lane.sby:record \
 	lane-data:sl_px_lane.sby:data queue:sl_px_queue.sby trigger-count:sl_px_trigger.sby:count \
-	trigger-free:sl_px_trigger.sby:free strobe:sl_px_strobe.sby
+	trigger-free:sl_px_trigger.sby:free \
+	trigger-skip-head:sl_px_trigger.sby:skip_head strobe:sl_px_strobe.sby
 PX_FORMAL_NAMES := $(foreach proof,$(PX_FORMAL_PROOFS),$(firstword $(subst :, ,$(proof))))
 # The simulation file list names its files relative to itself (-F).
 PX_FORMAL_SIM_F := dv/px/formal/sim.f
@@ -11,7 +12,8 @@ PX_FORMAL_SIM_F := dv/px/formal/sim.f
 
 px-formal: $(addprefix px-formal-,$(PX_FORMAL_NAMES)) px-formal-sim
 
-# sby exits non-zero on a failed, undecided or timed-out proof.
+# sby exits non-zero on a failed, undecided or timed-out proof, and on a
+# cover statement left unreached.
 $(addprefix px-formal-,$(PX_FORMAL_NAMES)): px-formal-%:
 	@mkdir -p $(PX_FORMAL_BUILD)
 	cd dv/px/formal && TMPDIR=/tmp sby -f -d $(abspath $(PX_FORMAL_BUILD))/$* \

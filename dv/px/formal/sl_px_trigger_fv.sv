@@ -281,6 +281,11 @@ module sl_px_trigger_fv
         (offset == '0 && ghost_skip_q[j]);
   end
 
+  // A skip entry at the head with an entry behind it
+  logic skip_head_next;
+
+  assign skip_head_next = head_loaded && head_clean && head.skip && next_loaded && next_clean;
+
   // ASSERTIONS
 `ifdef FORMAL
   logic init_done = 1'b0;
@@ -334,11 +339,14 @@ module sl_px_trigger_fv
       if (head_loaded && head_clean && !head.skip) begin
         assert (PtrW'(head.start[0] - free_now) <= MemWords);
       end
-      if (head_loaded && head_clean && head.skip && next_loaded && next_clean) begin
+      if (skip_head_next) begin
         assert (PtrW'(next_start - free_now) <= MemWords);
       end
 `endif
     end
+`ifdef TRIGGER_FREE
+    if (init_done && rst_ni) cover (skip_head_next);
+`endif
   end
 `else
   a_one_code :
@@ -377,8 +385,9 @@ module sl_px_trigger_fv
     head_loaded && head_clean && !head.skip |-> PtrW'(head.start[0] - free_now) <= MemWords);
   a_free_behind_next :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    head_loaded && head_clean && head.skip && next_loaded && next_clean |->
-      PtrW'(next_start - free_now) <= MemWords);
+    skip_head_next |-> PtrW'(next_start - free_now) <= MemWords);
+  c_skip_head_next :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) skip_head_next);
 `endif
 
 endmodule

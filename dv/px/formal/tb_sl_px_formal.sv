@@ -154,7 +154,8 @@ module tb_sl_px_formal;
     queue_ends = 4'($urandom());
     queue_tag = 4'($urandom());
 
-    // trigger unit, with the queue often full
+    // trigger unit, with the queue held full in spells of 5,000 cycles, so
+    // that skip runs form and enter the queue behind events
     trig_go = chance(20);
     trig_resync = 1'b0;
     trig_counter_reset = 1'b0;
@@ -177,7 +178,7 @@ module tb_sl_px_formal;
     end
     trig_pop = chance(15);
     trig_retire = '0;
-    if (u_trigger_fv.run_q && u_trigger_fv.cyc_q == '0) begin
+    if (u_trigger_fv.run_q && u_trigger_fv.cyc_q == '0 && (cycles / 5000) % 3 != 2) begin
       trig_retire = 2'($urandom_range(u_trigger_fv.sent_q > 2 ? 2 : 32'(u_trigger_fv.sent_q)));
     end
 
@@ -228,9 +229,10 @@ module tb_sl_px_formal;
       end
     end
     $display(
-        "tb_sl_px_formal: %0d cycles, %0d tracked records written, %0d full drops, %0d queue pops, %0d trigger pops, %0d strobes",
-        cycles, lane_writes, lane_full, queue_pops, trigger_pops, strobes);
-    if (lane_writes == 0 || lane_full == 0 || queue_pops == 0 || trigger_pops == 0 || strobes == 0) begin
+        "tb_sl_px_formal: %0d cycles, %0d tracked records written, %0d full drops, %0d queue pops, %0d trigger pops, %0d skipped triggers, %0d cycles with a skip head and an entry behind it, %0d strobes",
+        cycles, lane_writes, lane_full, queue_pops, trigger_pops, trigger_skips, skip_heads, strobes);
+    if (lane_writes == 0 || lane_full == 0 || queue_pops == 0 || trigger_pops == 0 ||
+        trigger_skips == 0 || skip_heads == 0 || strobes == 0) begin
       $display("tb_sl_px_formal: FAIL, a harness saw no traffic");
       $fatal(1);
     end
@@ -252,6 +254,8 @@ module tb_sl_px_formal;
   int unsigned lane_writes = 0;
   int unsigned queue_pops = 0;
   int unsigned trigger_pops = 0;
+  int unsigned skip_heads = 0;
+  int unsigned trigger_skips = 0;
   int unsigned lane_full = 0;
   int unsigned strobes = 0;
 
@@ -260,6 +264,8 @@ module tb_sl_px_formal;
       if (u_lane_fv.tracked_write) lane_writes++;
       if (u_queue_fv.leaves) queue_pops++;
       if (u_trigger_fv.pop) trigger_pops++;
+      if (u_trigger_fv.skip_head_next) skip_heads++;
+      if (u_trigger_fv.u_trigger.voted.skip) trigger_skips++;
       if (u_lane_fv.u_lane.full_o) lane_full++;
       if (u_strobe_fv.strobe) strobes++;
     end
