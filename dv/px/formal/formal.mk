@@ -1,7 +1,8 @@
 # Proofs of Shoreline-PX: one target per proof, and the harness assertions in simulation.
 PX_FORMAL_BUILD := $(BUILD)/px/formal
 PX_FORMAL_PROOFS := lane-pointers:sl_px_lane.sby:pointers lane-record:sl_px_lane.sby:record \
-	lane-data:sl_px_lane.sby:data queue:sl_px_queue.sby trigger-count:sl_px_trigger.sby:count \
+	lane-data:sl_px_lane.sby:data lane-counts:sl_px_lane.sby:counts \
+	queue:sl_px_queue.sby trigger-count:sl_px_trigger.sby:count \
 	trigger-free:sl_px_trigger.sby:free \
 	trigger-skip-head:sl_px_trigger.sby:skip_head strobe:sl_px_strobe.sby
 PX_FORMAL_NAMES := $(foreach proof,$(PX_FORMAL_PROOFS),$(firstword $(subst :, ,$(proof))))

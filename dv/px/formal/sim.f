@@ -9,6 +9,7 @@
 ../../../rtl/prim/sl_crc8.sv
 ../../../rtl/prim/sl_fcmd_vote.sv
 ../../../rtl/macros/fakeram7_64x256.sv
+../../../rtl/macros/fakeram_256x128.sv
 ../../../rtl/px/timing/sl_px_fcmd_decode.sv
 ../../../rtl/px/timing/sl_px_slot_count.sv
 ../../../rtl/px/timing/sl_px_run_cfg.sv
@@ -17,6 +18,8 @@
 ../../../rtl/px/hit/sl_px_flop_array.sv
 ../../../rtl/px/hit/sl_px_hit_count.sv
 ../../../rtl/px/hit/sl_px_hit_lane.sv
+../../../rtl/px/table/sl_px_table_ram.sv
+../../../rtl/px/sl_px_bx_table.sv
 ../../../rtl/px/trigger/sl_px_queue_ram.sv
 ../../../rtl/px/trigger/sl_px_entry_enc.sv
 ../../../rtl/px/trigger/sl_px_entry_dec.sv

@@ -1,4 +1,4 @@
-// Proof harness: a drain lane's pointers stay ordered and every accepted record is written once at its address.
+// Proof harness: a drain lane's pointers stay ordered, every accepted record is written once at its address, and the BX table closes exactly the accepted records.
 module sl_px_lane_fv
   import sl_px_pkg::*;
 #(
@@ -154,6 +154,124 @@ module sl_px_lane_fv
 
   assign take = hit_valid_i && ready;
 
+  // BX TABLE
+  // The lane is group 0, and the other groups close no records.
+  sl_px_counts_t counts;
+  sl_px_row_req_t row_req;
+  logic [PtrW-1:0] closing;
+
+  always_comb begin
+    counts = '0;
+    counts.count[0] = u_lane.count_o;
+    counts.lost[0] = u_lane.lost_o;
+    counts.bad[0] = u_lane.bad_o;
+    row_req = '0;
+  end
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  sl_px_bx_table #(
+      .CFG(SL_PX_CFG)
+  ) u_table (
+      .clk_i       (clk_i),
+      .rst_ni      ({3{rst_ni}}),
+      .rst_vote_ni (rst_ni),
+      .tick_i      ({3{tick}}),
+      .rcfg_i      ({3{rcfg}}),
+      .cmd_i       ({3{cmd}}),
+      .close_i     ({3{close}}),
+      .close_bx_i  ('0),
+      .counts_i    (counts),
+      .row_req_i   (row_req),
+      .row_rsp_o   (),
+      .lost_count_o(),
+      .evt_o       ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign closing = u_table.table_q.closing[0];
+
+  // OPEN RECORDS
+  // Records accepted per count slot whose crossing is not yet closed, kept
+  // from the acceptance verdicts and the closing rows alone. A RESYNC empties
+  // them when since(c) restarts.
+  localparam int unsigned Slots = SL_PX_CFG.count_slots;
+  localparam logic [CycleW-1:0] CycHold = CycCloseValid;
+
+  logic [Slots-1:0][PtrW-1:0] open_q;
+  logic [15:0] open_sum;
+  logic [SlotAw-1:0] accept_slot;
+  logic [SlotAw-1:0] close_slot;
+  logic close_now;
+
+  assign accept_slot = u_lane.lane_q.check.ts[SlotAw-1:0];
+  assign close_slot = close.row[SlotAw-1:0];
+  assign close_now = run_q && cyc_q == CycHold && close.valid && !resync_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_q <= '0;
+    end else if (boundary && resync_i) begin
+      open_q <= '0;
+    end else begin
+      for (int slot = 0; slot < Slots; slot++) begin
+        open_q[slot] <= ((close_now && close_slot == SlotAw'(slot)) ? '0 : open_q[slot]) +
+            PtrW'(u_lane.push && accept_slot == SlotAw'(slot));
+      end
+    end
+  end
+
+  always_comb begin
+    open_sum = '0;
+    for (int slot = 0; slot < Slots; slot++) begin
+      open_sum = open_sum + 16'(open_q[slot]);
+    end
+  end
+
+  // COUNT SLOTS
+  // A slot is live from the crossing it counts until its closing read, and
+  // in cycle 4 it holds the records of the crossing being closed. The slot
+  // of the next crossing is cleared in cycle 5. One slot, fixed for a run,
+  // is followed, so that a proof for it holds for every slot.
+  localparam int unsigned EntryW = CountW + 1;
+  localparam int unsigned EntryCodeW = EntryW + sl_prim_pkg::sl_ecc_bits(EntryW);
+
+  logic [SlotAw-1:0] pick_q;
+  logic [SlotAw-1:0] age;
+  logic [SlotAw-1:0] next_slot;
+  logic live;
+  logic pending;
+  logic [EntryW-1:0] entry;
+  logic entry_single;
+  logic entry_double;
+  logic [PtrW-1:0] held;
+  logic counted;
+
+  always_ff @(posedge clk_i) pick_q <= pick_q;
+
+  assign age = SlotAw'(seq_q) - pick_q;
+  assign next_slot = SlotAw'(seq_q + 1'b1);
+  assign live = run_q && SinceW'(age) <= since_q &&
+      (age <= SlotAw'(drain_q) || (age == SlotAw'(drain_q) + 1'b1 && cyc_q <= CycHold));
+  assign pending = u_lane.lane_q.update.valid && !u_lane.lane_q.update.lost && !resync_q &&
+      u_lane.lane_q.update.slot == pick_q;
+
+  sl_secded_dec #(
+      .DATA_W(EntryW)
+  ) u_pick_dec (
+      .code_i  (EntryCodeW'(u_lane.u_count.u_array.mem_q[pick_q])),
+      .data_o  (entry),
+      .single_o(entry_single),
+      .double_o(entry_double)
+  );
+
+  // Records in the array, the update in flight and the closing hold
+  assign held = PtrW'(entry[CountW-1:0]) + PtrW'(pending) +
+      ((run_q && cyc_q == CycHold && close.valid && close_slot == pick_q) ?
+        PtrW'(u_lane.count_o) : '0);
+  assign counted = live ? held == open_q[pick_q] && !entry_single && !entry_double :
+      open_q[pick_q] == '0 &&
+      !(run_q && cyc_q >= CycHold + 2'd2 && next_slot == pick_q && held != '0);
+
   // POINTER HISTORY
   logic [PtrW-1:0] reserve_q;
   logic [PtrW-1:0] write_q;
@@ -273,6 +391,16 @@ module sl_px_lane_fv
 `ifdef LANE_DATA
       if (tracked_write) assert (written == record_q && !written_single && !written_double);
 `endif
+`ifdef LANE_COUNTS
+      if (resync_q) assert (run_q && cyc_q == '0);
+      if (!run_q) begin
+        assert (!u_lane.ready_q && !u_lane.lane_q.taken && !u_lane.lane_q.check.valid);
+        assert (!u_lane.lane_q.update.valid && since_q == '0 && open_q[pick_q] == '0);
+      end
+      assert (drain_q <= DrainW'(DRAIN_MAX));
+      assert (counted);
+      if (close_now && close_slot == pick_q) assert (counts.count[0] == CountW'(open_q[pick_q]));
+`endif
     end
   end
 `else
@@ -281,6 +409,9 @@ module sl_px_lane_fv
   a_free_behind_write :
   assume property (@(posedge clk_i) disable iff (!rst_ni)
     PtrW'(write - free_next) <= PtrW'(write - free_q));
+  a_free_behind_closing :
+  assume property (@(posedge clk_i) disable iff (!rst_ni)
+    !resync_q |-> PtrW'(closing - free_next) <= PtrW'(closing - free_q));
 
   a_reserve_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) PtrW'(reserve - free_q) <= MemWords);
@@ -311,6 +442,18 @@ module sl_px_lane_fv
   a_tracked_record :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     tracked_write |-> written == record_q && !written_single && !written_double);
+
+  a_closing_open :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !resync_q |-> open_sum == 16'(PtrW'(reserve - closing)));
+  a_closing_behind_reserve :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !resync_q |-> PtrW'(closing - free_q) <= PtrW'(reserve - free_q));
+  a_slot_counted :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) counted);
+  a_close_exact :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    close_now |-> counts.count[0] == CountW'(open_q[close_slot]));
 `endif
 
 endmodule

@@ -138,6 +138,7 @@ module tb_sl_px_formal;
     lane_mask = chance(95);
     // The free pointer stalls for spells of 5,000 cycles, so the memory fills.
     room = u_lane_fv.write - u_lane_fv.free_q;
+    if (PtrW'(u_lane_fv.closing - u_lane_fv.free_q) < room) room = u_lane_fv.closing - u_lane_fv.free_q;
     lane_advance = ((cycles / 5000) % 3 != 2 && chance(30)) ? PtrW'($urandom_range(32'(room))) : '0;
     lane_valid = chance(60);
     lane_hit = sl_px_hit_t'($urandom());
@@ -229,9 +230,9 @@ module tb_sl_px_formal;
       end
     end
     $display(
-        "tb_sl_px_formal: %0d cycles, %0d tracked records written, %0d full drops, %0d queue pops, %0d trigger pops, %0d skipped triggers, %0d cycles with a skip head and an entry behind it, %0d strobes",
-        cycles, lane_writes, lane_full, queue_pops, trigger_pops, trigger_skips, skip_heads, strobes);
-    if (lane_writes == 0 || lane_full == 0 || queue_pops == 0 || trigger_pops == 0 ||
+        "tb_sl_px_formal: %0d cycles, %0d tracked records written, %0d full drops, %0d closings with records, %0d queue pops, %0d trigger pops, %0d skipped triggers, %0d cycles with a skip head and an entry behind it, %0d strobes",
+        cycles, lane_writes, lane_full, lane_closes, queue_pops, trigger_pops, trigger_skips, skip_heads, strobes);
+    if (lane_writes == 0 || lane_full == 0 || lane_closes == 0 || queue_pops == 0 || trigger_pops == 0 ||
         trigger_skips == 0 || skip_heads == 0 || strobes == 0) begin
       $display("tb_sl_px_formal: FAIL, a harness saw no traffic");
       $fatal(1);
@@ -255,6 +256,7 @@ module tb_sl_px_formal;
   int unsigned queue_pops = 0;
   int unsigned trigger_pops = 0;
   int unsigned skip_heads = 0;
+  int unsigned lane_closes = 0;
   int unsigned trigger_skips = 0;
   int unsigned lane_full = 0;
   int unsigned strobes = 0;
@@ -267,6 +269,7 @@ module tb_sl_px_formal;
       if (u_trigger_fv.skip_head_next) skip_heads++;
       if (u_trigger_fv.u_trigger.voted.skip) trigger_skips++;
       if (u_lane_fv.u_lane.full_o) lane_full++;
+      if (u_lane_fv.close_now && u_lane_fv.counts.count[0] != '0) lane_closes++;
       if (u_strobe_fv.strobe) strobes++;
     end
   end
