@@ -826,11 +826,12 @@ Coverage holes
 Formal proofs
 -------------
 
-``make px-formal`` runs seven SymbiYosys proofs on single units and then
-simulates their harnesses, so that every proved property also runs as a
-concurrent assertion in Verilator. Each proof is its own target
-(``px-formal-<name>``), and sby fails the target on a counterexample, an
-undecided induction or a time-out. The harnesses (``dv/px/formal``) drive a
+``make px-formal`` runs eight SymbiYosys proofs and one cover run on single
+units and then simulates their harnesses, so that every proved property
+also runs as a concurrent assertion in Verilator. Each proof is its own
+target (``px-formal-<name>``), and sby fails the target on a
+counterexample, an undecided induction, a cover left unreached or a
+time-out. The harnesses (``dv/px/formal``) drive a
 unit with free inputs held to the interface rules. The three copies of every
 triplicated register get the same inputs and reset, so the scripts merge
 them and the model stays exact. Upsets are left to the fault-injection
@@ -859,7 +860,11 @@ every reachable state and are proved with the rest.
    * - ``lane-data``
      - ``sl_px_hit_lane``, records with two free bits
      - ``abc bmc3``
-     - no failure in 40 cycles
+     - no failure in 40 cycles (bounded)
+   * - ``lane-counts``
+     - ``sl_px_hit_lane`` and ``sl_px_bx_table``, full size
+     - ``smtbmc yices``
+     - proved (k-induction)
    * - ``queue``
      - ``sl_px_trig_queue``, 4 entries of 10 bits
      - ``abc pdr``
@@ -869,9 +874,13 @@ every reachable state and are proved with the rest.
      - ``smtbmc yices``
      - proved (k-induction)
    * - ``trigger-free``
-     - ``sl_px_trigger``, 2 entries, queue memory and stage decoders cut
-     - ``abc bmc3``
-     - no failure in 40 cycles
+     - ``sl_px_trigger``, 2 entries, queue memory cut
+     - ``smtbmc yices``
+     - proved (k-induction)
+   * - ``trigger-skip-head``
+     - ``sl_px_trigger``, 2 entries, queue memory cut
+     - ``smtbmc yices``
+     - cover reached in step 44
    * - ``strobe``
      - ``sl_px_timing`` and ``sl_px_readout``, full size
      - ``abc pdr``
@@ -909,9 +918,48 @@ crossings, and the lane FIFO drains in two.
   the write of its last record 16 cycles later, and FIFO slots used a second
   time.
 
-The closing pointer is not proved at the unit level. It passes the
-reservation only if the count array counts a record twice, and that needs
-the sum over 32 count entries as an invariant.
+The count proof runs the lane with the BX table of the block, fed the
+lane's closing counts as group 0, and with crossing numbers and
+``since(c)`` counted as the timing unit counts them. The harness keeps its
+own count of the records accepted for each crossing and not yet closed,
+from the acceptance verdicts and the closing rows alone, and empties it at a
+RESYNC.
+
+- ``lane-counts``: one count slot, chosen freely and then fixed, is
+  followed, so the result holds for every slot. While the slot counts an
+  open crossing (from that crossing until its closing read in cycle 3, and
+  in the hold register in cycle 4), its entry decodes without error to the
+  harness count, once an update in flight is added. Otherwise the harness
+  count is zero, and in cycles 6 and 7 the slot of the next crossing is
+  empty. In every closing, the count the lane gives the table equals the
+  harness count of the closed crossing, so the table's closing pointer
+  moves past exactly the records accepted for that crossing. The proof is
+  an induction over 4 cycles.
+
+The pointers themselves are not proved against each other. The claim that
+reservation minus the closing pointer equals the records accepted and not
+yet closed needs the sum of the 32 harness counts as an invariant. Every
+try with that sum was stopped undecided on the shared machine: induction
+over 4 and 6 cycles after 5 to 10 minutes (yices and bitwuzla, also with
+the closing count taken from the count proof and the count array cut),
+``abc pdr`` at the 900 s time-out, and a bounded check from reset (``abc
+bmc3``) at step 25, where a step took 6 s. Two simulation checks cover the claim:
+
+- In ``px-formal-sim`` the lane harness asserts, in every cycle outside the
+  RESYNC cycle, that reservation minus the table's closing pointer equals
+  the sum of the harness counts (``a_closing_open``), and that the closing
+  pointer lies between the free pointer and the reservation pointer
+  (``a_closing_behind_reserve``). The harness free pointer never passes the
+  closing pointer, as the free value read from a closed row cannot.
+- The lane asserts that reservation minus a closing pointer rebuilt from
+  the counts it presents is at most 512 (``a_closing_behind_reserve`` of
+  ``sl_px_hit_lane``). The assertion is on in ``px-unit-lane``,
+  ``px-unit-smoke``, every ``px-top-test`` run and ``px-formal-sim``, and
+  off in the fault-injection builds.
+
+The top-level scoreboard also fails a test if any event's records differ
+from the model's, which they would if a closing count moved a row's end
+past or short of its crossing's records.
 
 Trigger queue
 ~~~~~~~~~~~~~
@@ -950,20 +998,24 @@ queue memory is cut, so every read returns any word.
 - ``trigger-free`` checks the free pointer of group 0. The row read for an
   empty queue only moves forward, never ends more than 512 records past the
   free pointer, and stays written once written. The queue proof shows that
-  the head is the oldest entry written, so here the stage decoders are cut
-  and the head and next entries are held to the harness record of the
-  entries written. The free pointer moves forward (or restarts at a
+  the head is the oldest entry written and the next stage the entry behind
+  it, so here the head and next entries are held to the harness record of
+  the entries written. The free pointer moves forward (or restarts at a
   RESYNC), stays behind the empty-queue value, and never passes the start
   of an event at the head, nor the start of the entry behind a skip entry
   at the head. The entries lie in order between the free pointer and the
-  empty-queue value. This is bounded, because induction with those
-  invariants had not finished after 10 minutes (yices), nor ``abc pdr``
-  after 4. The 40 cycles
-  cover the first slot, two captures that fill the queue, a skipped
-  trigger, the loads and pops of heads, and pointers wrapping, since a row
-  may end up to 512 records further on in each crossing. A skip entry at
-  the head with an entry behind it was not reached within 44 cycles in a
-  cover run, so only simulation checks that case.
+  empty-queue value, apart from a skip entry at the head, which the free
+  pointer may pass because it holds no records. This order is the
+  strengthening invariant, and with the count invariants of
+  ``trigger-count`` it closes by induction over 8 cycles at a queue depth
+  of 2.
+- ``trigger-skip-head`` is a cover run on the same harness. It reaches a
+  skip entry at the head with an entry loaded behind it in step 44 (three
+  triggers, the third skipped, two entries retired at one strobe, and then
+  the run and a capture entering in the same crossing), so the case of the
+  free pointer following the entry behind a skip entry is reachable under
+  the harness assumptions. The run fails if the cover is not reached
+  within 48 steps.
 
 Output strobe
 ~~~~~~~~~~~~~
@@ -980,10 +1032,16 @@ Simulation of the harnesses
 harnesses with random stimulus that keeps to their assumptions, with the
 concurrent assertions of the harnesses and of the RTL switched on. The lane
 harness counts crossings as the timing unit does and stalls its free pointer
-in spells of 5,000 cycles, so that the memory fills. The trigger harness
-keeps the pointers of all eight groups, at a depth of 32. The run is 4
-episodes of 200,000 cycles, each from reset, and it fails if a harness sees
-no traffic.
+in spells of 5,000 cycles, so that the memory fills. Its free pointer stays
+behind both the write pointer and the table's closing pointer. The trigger
+harness keeps the pointers of all eight groups, at a depth of 32, and holds
+back the strobe's retired entries in spells of 5,000 cycles, so that the
+queue fills, skip runs form and enter the queue behind events. The run is 4
+episodes of 200,000 cycles, each from reset. It fails if the lane writes no
+tracked record, drops none for a full memory or closes no crossing with
+records, if the queue harness or the trigger unit pops nothing, if no
+trigger is skipped, if no skip entry is seen at the head with an entry
+behind it, or if no strobe is seen.
 
 Planted faults
 ~~~~~~~~~~~~~~
@@ -991,7 +1049,7 @@ Planted faults
 ``make px-formal-faults`` plants each fault of ``dv/px/formal/faults.tsv``
 in its own copy of the RTL and runs the proof there. A k-induction proof
 runs as a bounded check of 48 cycles from reset, so that a fault counts as
-caught only with a counterexample. Each of the seven faults was caught:
+caught only with a counterexample. Each of the nine faults was caught:
 
 .. list-table::
    :header-rows: 1
@@ -1008,6 +1066,10 @@ caught only with a counterexample. Each of the seven faults was caught:
    * - ``lane-data``
      - a record goes into the FIFO slot after its own
      - the written record
+   * - ``lane-counts``
+     - the closing read comes one cycle early, before the last update of its
+       crossing
+     - the followed slot against the harness count (step 13)
    * - ``queue``
      - the queue fetches the entry after the one due
      - the picked entry at the head
@@ -1017,6 +1079,10 @@ caught only with a counterexample. Each of the seven faults was caught:
    * - ``trigger-free``
      - the free pointer follows the empty-queue value under an event
      - the entries in order behind the free pointer
+   * - ``trigger-free``
+     - the free pointer moves to the empty-queue value past the entry behind
+       a skip entry at the head
+     - the entries in order behind the free pointer (step 46)
    * - ``strobe``
      - the strobe register loads one cycle early
      - strobe in cycle 0
@@ -1028,8 +1094,9 @@ because the read address follows the stages that are loaded.
 Results
 ~~~~~~~
 
-Measured with ``make -j2 px-formal`` on an 8-core machine shared with other
-jobs, against the RTL as it stood when this note was written:
+Measured with ``make -j2 px-formal`` on an 8-core machine shared with a
+place-and-route run and other builds (load average about 18), against the
+RTL as it stood when this note was written:
 
 .. list-table::
    :header-rows: 1
@@ -1037,24 +1104,31 @@ jobs, against the RTL as it stood when this note was written:
    * - Target
      - Time
    * - ``lane-pointers``, ``lane-record``, ``trigger-count``
-     - 1 to 2 s each
+     - 2 to 4 s each
    * - ``lane-data``
-     - 14 s
+     - 29 s
+   * - ``lane-counts``
+     - 69 s
    * - ``queue``
-     - 77 s
+     - 116 s
    * - ``trigger-free``
-     - 71 s
+     - 26 s
+   * - ``trigger-skip-head``
+     - 37 s
    * - ``strobe``
-     - 5 s
+     - 6 s
    * - ``px-formal-sim``
-     - about 80 s, most of it the Verilator build
+     - about 70 s, most of it the Verilator build
    * - ``px-formal``, two jobs at a time
-     - 1 min 52 s
+     - 3 min 2 s
 
-Every proof passed, and no property fails on the RTL. In the simulation
-(seed 7) the lane wrote 8,753 tracked records and dropped 208 records for a
-full memory, the queue harness handed out 24,941 picked entries and the
-trigger unit popped 48,963 entries, with no assertion failing.
+Every proof passed, the cover was reached, and no property fails on the
+RTL. In the simulation (seed 7) the lane wrote 8,907 tracked records,
+dropped 438 records for a full memory and closed 49,798 crossings with
+records, the queue harness handed out 25,009 picked entries, and the
+trigger unit popped 34,247 entries, skipped 14,732 triggers and held a skip
+entry at the head with an entry behind it in 366 cycles, with no assertion
+failing.
 
 Planted test bugs
 -----------------

@@ -253,7 +253,7 @@ unit-to-unit path of the budget sums to 1,365 ps of the 2,270 ps period
 | IDLE words while events wait | none beyond the rule of the specification in any run | none | `px-top-test` |
 | Unit testbenches | timing, slow control, lanes, BX table, trigger unit, readout and a smoke run of the top pass | pass | `px-unit` |
 | Protocol models | buffer model at five sizes (0.24 to 1.9 million states) and cycle model at two sizes (up to 3.4 million states) pass, and four counterexample runs stop on their expected errors | pass | `model` |
-| Formal proofs | lane pointers, a record written once at its reserved address, queue order, trigger count, output strobe (unbounded); lane data and free pointer (bounded at 40 cycles) | pass | `px-formal` |
+| Formal proofs | lane pointers, a record written once at its reserved address, every closing count equal to the records accepted for its crossing, queue order, trigger count, free pointer, output strobe (unbounded); lane data (bounded at 40 cycles); a skip entry at the queue head with an entry behind it, reached in step 44 (cover) | pass | `px-formal` |
 | Fault injection | 20,000 flips over the reference load and a trigger-heavy load with skip runs and RESYNC, no miss; 2,000 in CI, no miss | no miss | `px-fi-full`, `px-fi-ci` |
 | RTL line and branch coverage | 97.6% of lines and 97.6% of branches | 90%, every cover point | `px-coverage` |
 | Planted test bugs | 30 rows: 24 killed by their unit tests, 3 proved equivalent, 2 waived with their reasons, 1 open (M25) | 30, at most two waived | `px-mutants` (missed, see known issues) |
@@ -381,10 +381,13 @@ by reasoning, or a part not yet built.
   `dv/px/known_failures.tsv`.
 - The hit memory's read-valid and bank-select flops are single copies, so a
   flip spoils one read.
-- The closing pointer against the reservation pointer is not proved. The
-  free-pointer proof is bounded at 40 cycles and never reaches a skip entry
-  at the head with an entry behind it, which only simulation checks
-  (`skip_head`).
+- The closing pointer against the reservation pointer is not proved. Each
+  closing is proved to move it past exactly the records accepted for its
+  crossing, but the relation between the two pointers needs the sum over
+  the 32 count slots as an invariant, and no try with it closed. It is
+  checked in simulation only, in `px-formal-sim` against the harness count
+  of open records and by a lane assertion in `px-unit-lane`,
+  `px-unit-smoke` and `px-top-test`.
 - The Murphi models leave out BX labels, the size limit, SEC-DED, the mask,
   busy, the output FIFO, reset, upsets and configuration changes, and the
   cycle model covers one group without RESYNC.
