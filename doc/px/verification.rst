@@ -1097,9 +1097,9 @@ because the read address follows the stages that are loaded.
 Results
 ~~~~~~~
 
-Measured with ``make -j2 px-formal`` on an 8-core machine shared with a
-place-and-route run and other builds (load average about 18), against the
-RTL as it stood when this note was written:
+Measured with ``make -j2 px-formal`` on an 8-core machine shared with
+other builds (load average between 11 and 14), against the RTL as it stood
+when this note was written:
 
 .. list-table::
    :header-rows: 1
@@ -1107,23 +1107,26 @@ RTL as it stood when this note was written:
    * - Target
      - Time
    * - ``lane-pointers``, ``lane-record``, ``trigger-count``
-     - 2 to 4 s each
+     - 1 to 3 s each
    * - ``lane-data``
-     - 29 s
+     - 18 s
    * - ``lane-counts``
-     - 69 s
+     - 36 s
    * - ``queue``
-     - 116 s
+     - 81 s
    * - ``trigger-free``
-     - 26 s
+     - 19 s
    * - ``trigger-skip-head``
-     - 37 s
+     - 30 s
    * - ``strobe``
-     - 6 s
+     - 5 s
    * - ``px-formal-sim``
-     - about 70 s, most of it the Verilator build
+     - about 25 s, most of it the Verilator build (19 s)
    * - ``px-formal``, two jobs at a time
-     - 3 min 2 s
+     - 2 min 3 s
+
+With a load average of about 18 the same run took 3 min 2 s, the longest
+proof being ``queue`` at 116 s, so every proof stays far inside its 900 s.
 
 Every proof passed, the cover was reached, and no property fails on the
 RTL. In the simulation (seed 7) the lane wrote 8,907 tracked records,
