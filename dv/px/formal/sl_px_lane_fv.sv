@@ -204,8 +204,8 @@ module sl_px_lane_fv
   logic close_now;
 
   assign accept_slot = u_lane.lane_q.check.ts[SlotAw-1:0];
-  assign close_slot = close.row[SlotAw-1:0];
-  assign close_now = run_q && cyc_q == CycHold && close.valid && !resync_q;
+  assign close_slot  = close.row[SlotAw-1:0];
+  assign close_now   = run_q && cyc_q == CycHold && close.valid && !resync_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -138,7 +138,8 @@ module tb_sl_px_formal;
     lane_mask = chance(95);
     // The free pointer stalls for spells of 5,000 cycles, so the memory fills.
     room = u_lane_fv.write - u_lane_fv.free_q;
-    if (PtrW'(u_lane_fv.closing - u_lane_fv.free_q) < room) room = u_lane_fv.closing - u_lane_fv.free_q;
+    if (PtrW'(u_lane_fv.closing - u_lane_fv.free_q) < room)
+      room = u_lane_fv.closing - u_lane_fv.free_q;
     lane_advance = ((cycles / 5000) % 3 != 2 && chance(30)) ? PtrW'($urandom_range(32'(room))) : '0;
     lane_valid = chance(60);
     lane_hit = sl_px_hit_t'($urandom());
@@ -231,7 +232,8 @@ module tb_sl_px_formal;
     end
     $display(
         "tb_sl_px_formal: %0d cycles, %0d tracked records written, %0d full drops, %0d closings with records, %0d queue pops, %0d trigger pops, %0d skipped triggers, %0d cycles with a skip head and an entry behind it, %0d strobes",
-        cycles, lane_writes, lane_full, lane_closes, queue_pops, trigger_pops, trigger_skips, skip_heads, strobes);
+        cycles, lane_writes, lane_full, lane_closes, queue_pops, trigger_pops, trigger_skips,
+        skip_heads, strobes);
     if (lane_writes == 0 || lane_full == 0 || lane_closes == 0 || queue_pops == 0 || trigger_pops == 0 ||
         trigger_skips == 0 || skip_heads == 0 || strobes == 0) begin
       $display("tb_sl_px_formal: FAIL, a harness saw no traffic");
