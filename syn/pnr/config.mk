@@ -1,4 +1,3 @@
-export PLATFORM = asap7
 UNIT ?= sl_timing
 export DESIGN_NAME = $(UNIT)
 export DESIGN_NICKNAME = $(UNIT)
@@ -6,14 +5,8 @@ export DESIGN_NICKNAME = $(UNIT)
 export VERILOG_FILES = $(addprefix $(SL_ROOT)/,$(shell $(SL_ROOT)/syn/flist.sh $(SL_ROOT)/rtl/sl.f))
 export SDC_FILE = $(SL_ROOT)/syn/pnr/unit.sdc
 
-export SYNTH_HDL_FRONTEND = slang
-export SYNTH_ARGS = -noabc
-export ADDER_MAP_FILE :=
-
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram_256x64.lef $(PLATFORM_DIR)/lef/fakeram_512x8.lef
 export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram_256x64.lib $(PLATFORM_DIR)/lib/NLDM/fakeram_512x8.lib
-export GDS_ALLOW_EMPTY = fake.*
-export MACRO_PLACE_HALO = 2 2
 
 # REDUCED SIZES
 # Units past 40,000 cells are laid out at a smaller configuration of the same
@@ -31,26 +24,4 @@ export VERILOG_TOP_PARAMS = CFG '{num_links:12,$(SL_CFG_BASE),$(SL_CFG_MAC_SMALL
 endif
 endif
 
-# TIMING CORNERS
-export CORNER = WC
-export CORNERS = WC BC
-export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-
-# HOLD REPAIR
-# Hold is repaired with 20 ps to spare, because the slack still moves by
-# several ps in detailed routing, after the last repair.
-export HOLD_SLACK_MARGIN = 20
-
-# FLOORPLAN
-export CORE_UTILIZATION ?= 45
-export PLACE_DENSITY_LB_ADDON ?= 0.10
-
-# PLACEMENT EFFORT
-# Global placement runs without timing-driven passes to shorten the layout of
-# the larger units. Every unit has several hundred ps of setup slack after
-# synthesis, and timing is still repaired after placement, CTS and global
-# routing.
-export GPL_TIMING_DRIVEN = 0
-
-export POST_FINAL_REPORT_TCL = $(SL_ROOT)/syn/pnr/signoff.tcl
+include $(SL_ROOT)/syn/pnr/layout.mk

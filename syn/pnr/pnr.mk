@@ -23,6 +23,7 @@ $(addprefix pnr-,$(PNR_UNITS)): pnr-%:
 # the clock lines of unit.sdc, and the port budget can be derived from them.
 PNR_FULL := $(PNR_DIR)/full
 PNR_MEASURED := $(PNR_UNITS) sl_rst_gen
+PNR_MACROS := fakeram_256x64 fakeram_512x8
 
 pnr-sizes:
 	@mkdir -p $(PNR_FULL)
@@ -30,11 +31,11 @@ pnr-sizes:
 	for unit in $(PNR_MEASURED); do \
 		$(PNR_FLOW) UNIT=$$unit FLOW_VARIANT=full SDC_FILE=$(abspath $(PNR_FULL))/clock.sdc synth \
 			> $(PNR_FULL)/synth_$$unit.log 2>&1 || { tail -20 $(PNR_FULL)/synth_$$unit.log; exit 1; }; \
-		NETLIST=$(PNR_WORK)/results/asap7/$$unit/full/1_2_yosys.v UNIT=$$unit SL_ROOT=$(CURDIR) \
-			PORTS_FILE=$(PNR_FULL)/$$unit.ports.tsv sta -no_init -no_splash -exit syn/pnr/port_timing.tcl \
-			> $(PNR_FULL)/sta_$$unit.log || exit 1; \
+		NETLIST=$(PNR_WORK)/results/asap7/$$unit/full/1_2_yosys.v UNIT=$$unit MACROS="$(PNR_MACROS)" \
+			CLOCK_SDC=$(PNR_FULL)/clock.sdc PORTS_FILE=$(PNR_FULL)/$$unit.ports.tsv \
+			sta -no_init -no_splash -exit syn/pnr/port_timing.tcl > $(PNR_FULL)/sta_$$unit.log || exit 1; \
 	done
 	python3 syn/pnr/pnr_report.py --work $(PNR_WORK) --sizes $(PNR_UNITS)
 
 pnr-budget:
-	python3 syn/pnr/port_budget.py --ports $(PNR_FULL) --sdc syn/pnr/unit.sdc
+	python3 syn/pnr/port_budget.py --nets syn/pnr/nets.py --ports $(PNR_FULL) --sdc syn/pnr/unit.sdc

@@ -3,103 +3,8 @@ import argparse
 import csv
 import math
 import pathlib
+import runpy
 import sys
-
-PERIOD = 2270
-TOP_MAX = round(PERIOD * 0.3)
-
-# Seven-input OR of the evt vectors in sl_top, taken as an OR4x1 into an OR2x2
-# at the slow corner with a 2 fF load (99 ps in OpenSTA).
-EVT_OR_PS = 100
-
-UNITS = [
-    "sl_timing",
-    "sl_link_align",
-    "sl_unpack_norm",
-    "sl_mac_array",
-    "sl_weight_store",
-    "sl_frame_builder",
-    "sl_slow_ctrl",
-]
-
-# NETS BETWEEN UNITS
-# receiver port: list of (driver unit, driver port); "top" marks an sl_top pin
-# and "sl_rst_gen" the reset synchronizers.
-SOURCES = {
-    ("sl_timing", "rst_ni"): [("sl_rst_gen", "rst_no")],
-    ("sl_timing", "fcmd_i"): [("top", "fcmd")],
-    ("sl_timing", "bx_marker_i"): [("top", "bx_marker")],
-    ("sl_timing", "tcfg_shadow_i"): [("sl_slow_ctrl", "tcfg_shadow_o")],
-    ("sl_timing", "commit_req_i"): [("sl_slow_ctrl", "commit_req_o")],
-    ("sl_timing", "store_sts_i"): [("sl_weight_store", "store_sts_o")],
-    ("sl_timing", "pointuse_done_i"): [("sl_frame_builder", "pointuse_done_o")],
-    ("sl_link_align", "rst_ni"): [("sl_rst_gen", "rst_no")],
-    ("sl_link_align", "rst_vote_ni"): [("sl_rst_gen", "rst_vote_no")],
-    ("sl_link_align", "link_data_i"): [("top", "link_data")],
-    ("sl_link_align", "link_valid_i"): [("top", "link_valid")],
-    ("sl_link_align", "tick_i"): [("sl_timing", "tick_o")],
-    ("sl_link_align", "tcfg_i"): [("sl_timing", "tcfg_o")],
-    ("sl_link_align", "rd_seq_i"): [("sl_timing", "rd_seq_o")],
-    ("sl_link_align", "rd_xrec_i"): [("sl_timing", "rd_xrec_o")],
-    ("sl_link_align", "sync_hist_i"): [("sl_timing", "sync_hist_o")],
-    ("sl_link_align", "link_reset_i"): [("sl_timing", "link_reset_o")],
-    ("sl_link_align", "lane_enable_i"): [("sl_slow_ctrl", "lane_enable_o")],
-    ("sl_link_align", "lane_realign_i"): [("sl_slow_ctrl", "lane_realign_o")],
-    ("sl_unpack_norm", "rst_ni"): [("sl_rst_gen", "rst_no")],
-    ("sl_unpack_norm", "aligned_i"): [("sl_link_align", "aligned_o")],
-    ("sl_unpack_norm", "tick_i"): [("sl_timing", "tick_o")],
-    ("sl_unpack_norm", "fcfg_i"): [("sl_slow_ctrl", "fcfg_o")],
-    ("sl_unpack_norm", "cfg_switch_i"): [("sl_timing", "cfg_switch_o")],
-    ("sl_mac_array", "rst_ni"): [("sl_rst_gen", "rst_no")],
-    ("sl_mac_array", "rst_vote_ni"): [("sl_rst_gen", "rst_vote_no")],
-    ("sl_mac_array", "features_i"): [("sl_unpack_norm", "features_o")],
-    ("sl_mac_array", "tick_i"): [("sl_timing", "tick_o")],
-    ("sl_mac_array", "slot_i"): [("sl_timing", "slot_o")],
-    ("sl_mac_array", "cfg_switch_i"): [("sl_timing", "cfg_switch_o")],
-    ("sl_mac_array", "fcfg_i"): [("sl_slow_ctrl", "fcfg_o")],
-    ("sl_mac_array", "wbus_i"): [("sl_weight_store", "wbus_o")],
-    ("sl_weight_store", "rst_ni"): [("sl_rst_gen", "rst_no")],
-    ("sl_weight_store", "rst_vote_ni"): [("sl_rst_gen", "rst_vote_no")],
-    ("sl_weight_store", "tick_i"): [("sl_timing", "tick_o")],
-    ("sl_weight_store", "repair_i"): [("sl_mac_array", "repair_o")],
-    ("sl_weight_store", "store_cmd_i"): [("sl_timing", "store_cmd_o")],
-    ("sl_weight_store", "wreq_i"): [("sl_slow_ctrl", "wreq_o")],
-    ("sl_frame_builder", "rst_ni"): [("sl_rst_gen", "rst_no")],
-    ("sl_frame_builder", "rst_vote_ni"): [("sl_rst_gen", "rst_vote_no")],
-    ("sl_frame_builder", "acc_i"): [("sl_mac_array", "acc_o")],
-    ("sl_frame_builder", "tick_i"): [("sl_timing", "tick_o")],
-    ("sl_frame_builder", "tcfg_i"): [("sl_timing", "tcfg_o")],
-    ("sl_frame_builder", "wr_seq_i"): [("sl_timing", "wr_seq_o")],
-    ("sl_frame_builder", "out_seq_i"): [("sl_timing", "out_seq_o")],
-    ("sl_frame_builder", "out_xrec_i"): [("sl_timing", "out_xrec_o")],
-    ("sl_frame_builder", "out_warm_i"): [("sl_timing", "out_warm_o")],
-    ("sl_frame_builder", "cfg_switch_i"): [("sl_timing", "cfg_switch_o")],
-    ("sl_frame_builder", "fcfg_i"): [("sl_slow_ctrl", "fcfg_o")],
-    ("sl_slow_ctrl", "rst_ni"): [("sl_rst_gen", "rst_no")],
-    ("sl_slow_ctrl", "rst_vote_ni"): [("sl_rst_gen", "rst_vote_no")],
-    ("sl_slow_ctrl", "scl_i"): [("top", "scl_i")],
-    ("sl_slow_ctrl", "sda_i"): [("top", "sda_i")],
-    ("sl_slow_ctrl", "i2c_addr_i"): [("top", "i2c_addr")],
-    ("sl_slow_ctrl", "evt_i"): [(unit, "evt_o") for unit in UNITS],
-    ("sl_slow_ctrl", "lane_status_i"): [("sl_link_align", "lane_status_o")],
-    ("sl_slow_ctrl", "commit_i"): [("sl_timing", "commit_o")],
-    ("sl_slow_ctrl", "pending_i"): [("sl_timing", "pending_o")],
-    ("sl_slow_ctrl", "commit_err_i"): [("sl_timing", "commit_err_o")],
-    ("sl_slow_ctrl", "loaded_i"): [("sl_timing", "loaded_o")],
-    ("sl_slow_ctrl", "set_id_i"): [("sl_timing", "set_id_o")],
-    ("sl_slow_ctrl", "running_i"): [("sl_timing", "running_o")],
-    ("sl_slow_ctrl", "bx_i"): [("sl_timing", "bx_o")],
-    ("sl_slow_ctrl", "orbit_i"): [("sl_timing", "orbit_o")],
-    ("sl_slow_ctrl", "tcfg_i"): [("sl_timing", "tcfg_o")],
-    ("sl_slow_ctrl", "store_sts_i"): [("sl_weight_store", "store_sts_o")],
-    ("sl_slow_ctrl", "wrsp_i"): [("sl_weight_store", "wrsp_o")],
-}
-
-TOP_OUTPUTS = {
-    ("sl_frame_builder", "out_data_o"): "out_data",
-    ("sl_frame_builder", "out_strobe_o"): "out_strobe",
-    ("sl_slow_ctrl", "sda_oe_o"): "sda_oe",
-}
 
 SDC_BODY = r"""
 proc budget_ports {name} {
@@ -180,13 +85,27 @@ def slack(row, field):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--ports", required=True, help="folder of <unit>.ports.tsv")
+    parser.add_argument("--nets", required=True, help="the block's units, nets between them and period")
+    parser.add_argument("--ports", required=True, help="folder of <unit>.ports.tsv and clock.sdc")
     parser.add_argument("--sdc", required=True)
     args = parser.parse_args()
 
+    nets = runpy.run_path(args.nets)
+    period = nets["PERIOD"]
+    top_max = round(period * 0.3)
+    units = nets["UNITS"]
+    sources = nets["SOURCES"]
+    top_outputs = nets["TOP_OUTPUTS"]
+    glue = nets["GLUE"]
+
     folder = pathlib.Path(args.ports)
+    clock = folder / "clock.sdc"
+    measured_period = [line.split()[2] for line in clock.read_text().splitlines()
+                       if line.startswith("set clk_period ")] if clock.exists() else []
+    if measured_period != [str(period)]:
+        sys.exit(f"port_budget: {clock} does not set clk_period {period}")
     ports = {}
-    for unit in UNITS + ["sl_rst_gen"]:
+    for unit in units + ["sl_rst_gen"]:
         path = folder / f"{unit}.ports.tsv"
         if not path.exists():
             sys.exit(f"port_budget: missing {path}")
@@ -195,6 +114,11 @@ def main():
     through = [f"{unit}.{name}" for (unit, name), row in ports.items() if row["through_slack"] != "none"]
     if through:
         sys.exit("port_budget: combinational port-to-port paths at " + " ".join(sorted(through)))
+
+    listed = set(sources) | set(top_outputs) | {port for drivers in sources.values() for port in drivers}
+    unlisted = [f"{unit}.{name}" for unit, name in ports if unit in units and (unit, name) not in listed]
+    if unlisted:
+        sys.exit("port_budget: ports with no net in " + args.nets + ": " + " ".join(sorted(unlisted)))
 
     def measured(unit, name):
         key = (unit, name)
@@ -209,20 +133,20 @@ def main():
         hold = slack(row, "hold_slack")
         if setup is None or hold is None:
             sys.exit(f"port_budget: {unit}.{name} is not driven by a register")
-        return PERIOD - setup, hold
+        return period - setup, hold
 
     # Receiver view: port-to-register time including setup, and hold margin.
     def receiver_delays(unit, name):
         row = measured(unit, name)
         setup = slack(row, "setup_slack")
         hold = slack(row, "hold_slack")
-        return (0.0 if setup is None else PERIOD - setup), (0.0 if hold is None else hold)
+        return (0.0 if setup is None else period - setup), (0.0 if hold is None else hold)
 
     rows = []
     sums = []
-    for (unit, name), drivers in SOURCES.items():
+    for (unit, name), drivers in sources.items():
         if drivers[0][0] == "top":
-            rows.append((unit, name, "in", TOP_MAX, 0, f"pin {drivers[0][1]}, 30% of the period"))
+            rows.append((unit, name, "in", top_max, 0, f"pin {drivers[0][1]}, 30% of the period"))
             continue
         late = []
         early = []
@@ -230,23 +154,24 @@ def main():
             arrival, earliest = driver_delays(driver, port)
             late.append(arrival)
             early.append(earliest)
-        extra = EVT_OR_PS if name == "evt_i" else 0
+        extra, where = glue.get((unit, name), (0, ""))
         max_in = math.ceil(max(late) + extra)
         min_in = math.floor(min(early))
-        source = " ".join(f"{d}.{p}" for d, p in drivers) if len(drivers) < 3 else "evt_o of every unit"
+        source = " ".join(f"{d}.{p}" for d, p in drivers) if len(drivers) < 3 else f"{drivers[0][1]} of every unit"
         if extra:
-            source += f" through the OR in sl_top (+{extra})"
+            source += f" through {where} (+{extra})"
         rows.append((unit, name, "in", max_in, min_in, source))
         receive, _ = receiver_delays(unit, name)
         for driver, port in drivers:
             sums.append((f"{driver}.{port} -> {unit}.{name}", max_in + math.ceil(receive)))
 
+    # A port that also drives a pin of the top keeps at least the pin budget.
     outputs = {}
-    for (unit, name), drivers in SOURCES.items():
+    for (unit, name), drivers in sources.items():
         for driver, port in drivers:
-            if driver in UNITS:
+            if driver in units:
                 outputs.setdefault((driver, port), []).append((unit, name))
-    for unit in UNITS:
+    for unit in units:
         for (driver, port), receivers in sorted(outputs.items()):
             if driver != unit:
                 continue
@@ -254,28 +179,33 @@ def main():
             margin = []
             for receiver, name in receivers:
                 receive, hold = receiver_delays(receiver, name)
-                late.append(receive + (EVT_OR_PS if name == "evt_i" else 0))
+                late.append(receive + glue.get((receiver, name), (0, ""))[0])
                 margin.append(hold)
+            source = " ".join(f"{r}.{n}" for r, n in receivers)
+            if (driver, port) in top_outputs:
+                late.append(top_max)
+                source += f" and pin {top_outputs[(driver, port)]}"
             max_out = math.ceil(max(late))
             min_out = math.floor(min(0.0, min(margin)))
-            source = " ".join(f"{r}.{n}" for r, n in receivers)
             rows.append((driver, port, "out", max_out, min_out, source))
             arrival, _ = driver_delays(driver, port)
             sums.append((f"{driver}.{port} -> {source}", math.ceil(arrival) + max_out))
-    for (unit, name), pin in TOP_OUTPUTS.items():
-        rows.append((unit, name, "out", TOP_MAX, 0, f"pin {pin}, 30% of the period"))
+    for (unit, name), pin in top_outputs.items():
+        if (unit, name) not in outputs:
+            rows.append((unit, name, "out", top_max, 0, f"pin {pin}, 30% of the period"))
 
-    over = [(path, total) for path, total in sums if total > PERIOD]
+    over = [(path, total) for path, total in sums if total > period]
     for path, total in over:
-        print(f"port_budget: {path} needs {total} ps, more than {PERIOD} ps", file=sys.stderr)
+        print(f"port_budget: {path} needs {total} ps, more than {period} ps", file=sys.stderr)
 
-    rows.sort(key=lambda row: (UNITS.index(row[0]), row[2], row[1]))
+    rows.sort(key=lambda row: (units.index(row[0]), row[2], row[1]))
+    unit_width = max(16, max(len(row[0]) for row in rows))
     width = max(len(row[1]) for row in rows)
     lines = [
         "# Generated by syn/pnr/port_budget.py from the port timing of the full-size",
         "# synthesized units (syn/pnr/port_timing.tcl, ideal clocks, no wires).",
         "",
-        f"set clk_period {PERIOD}",
+        f"set clk_period {period}",
         "create_clock -name core_clock -period $clk_period [get_ports clk_i]",
         "",
         "# PORT BUDGET",
@@ -291,12 +221,12 @@ def main():
         "set port_budget {",
     ]
     for unit, name, direction, max_delay, min_delay, source in rows:
-        lines.append(f"  {{{unit:<16} {name:<{width}} {direction:<3} {max_delay:>4} {min_delay:>4}  \"{source}\"}}")
+        lines.append(f"  {{{unit:<{unit_width}} {name:<{width}} {direction:<3} {max_delay:>4} {min_delay:>4}  \"{source}\"}}")
     lines.append("}")
     text = "\n".join(lines) + "\n" + SDC_BODY
     pathlib.Path(args.sdc).write_text(text)
     print(f"port_budget: {len(rows)} port groups, {len(sums)} unit-to-unit paths, worst sum "
-          f"{max(total for _, total in sums)} ps of {PERIOD} ps")
+          f"{max(total for _, total in sums)} ps of {period} ps")
     if over:
         sys.exit(1)
 

@@ -4,13 +4,14 @@ foreach {corner process} {WC SS BC FF} {
   foreach lib [glob $platform/lib/NLDM/*RVT_${process}_nldm*.lib*] {
     read_liberty -corner $corner $lib
   }
-  read_liberty -corner $corner $platform/lib/NLDM/fakeram_256x64.lib
-  read_liberty -corner $corner $platform/lib/NLDM/fakeram_512x8.lib
+  foreach macro $::env(MACROS) {
+    read_liberty -corner $corner $platform/lib/NLDM/$macro.lib
+  }
 }
 read_verilog $::env(NETLIST)
 link_design $::env(UNIT)
 
-set clk_period [exec sed -nE {s/^set clk_period ([0-9]+).*/\1/p} $::env(SL_ROOT)/syn/pnr/unit.sdc]
+set clk_period [exec sed -nE {s/^set clk_period ([0-9]+).*/\1/p} $::env(CLOCK_SDC)]
 create_clock -name core_clock -period $clk_period [get_ports clk_i]
 set data_inputs [lsearch -all -inline -not -exact [all_inputs] [get_ports clk_i]]
 set_input_delay 0 -clock core_clock $data_inputs
