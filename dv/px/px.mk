@@ -51,3 +51,5 @@ px-synth:
 	@! grep -q "^Error" $(PX_SYN_DIR)/timing.rpt
 	@grep -q "slack" $(PX_SYN_DIR)/timing.rpt
 	@grep -A1 "Chip area for top module" $(PX_SYN_DIR)/reports/asap7/shoreline_px/base/synth_stat.txt
+
+include syn/px/pnr.mk
