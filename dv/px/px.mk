@@ -53,3 +53,4 @@ px-synth:
 	@grep -A1 "Chip area for top module" $(PX_SYN_DIR)/reports/asap7/shoreline_px/base/synth_stat.txt
 
 include syn/px/pnr.mk
+include dv/px/gl/gl.mk
