@@ -111,10 +111,6 @@ def main():
             sys.exit(f"port_budget: missing {path}")
         ports.update(read_ports(path))
 
-    through = [f"{unit}.{name}" for (unit, name), row in ports.items() if row["through_slack"] != "none"]
-    if through:
-        sys.exit("port_budget: combinational port-to-port paths at " + " ".join(sorted(through)))
-
     listed = set(sources) | set(top_outputs) | {port for drivers in sources.values() for port in drivers}
     unlisted = [f"{unit}.{name}" for unit, name in ports if unit in units and (unit, name) not in listed]
     if unlisted:
@@ -126,6 +122,47 @@ def main():
             sys.exit(f"port_budget: no timing for {unit}.{name}")
         return ports[key]
 
+    outputs = {}
+    for (unit, name), drivers in sources.items():
+        for driver, port in drivers:
+            if driver in units:
+                outputs.setdefault((driver, port), []).append((unit, name))
+
+    # PATHS THROUGH A UNIT
+    # An input with logic to an output passes its arrival on to that output,
+    # and takes the output's delay into its own port-to-register time. The
+    # slacks do not say which input reaches which output, so every input and
+    # output of the unit with such a path are paired.
+    def through(unit, name):
+        value = slack(measured(unit, name), "through_slack")
+        return None if value is None else period - value
+
+    def linked(unit, direction):
+        return [name for (owner, name), row in ports.items()
+                if owner == unit and row["dir"] == direction and row["through_slack"] != "none"]
+
+    active = set()
+
+    def follow(key, compute):
+        if key in active:
+            sys.exit(f"port_budget: combinational loop between units at {key[0]}.{key[1]}")
+        active.add(key)
+        value = compute()
+        active.discard(key)
+        return value
+
+    def input_max(unit, name):
+        drivers = sources[(unit, name)]
+        if drivers[0][0] == "top":
+            return top_max
+        return max(driver_delays(d, p)[0] for d, p in drivers) + glue.get((unit, name), (0, ""))[0]
+
+    def output_max(unit, name):
+        late = [receiver_delays(r, n)[0] + glue.get((r, n), (0, ""))[0] for r, n in outputs.get((unit, name), [])]
+        if (unit, name) in top_outputs:
+            late.append(top_max)
+        return max(late)
+
     # Driver view: latest and earliest arrival at the port from its registers.
     def driver_delays(unit, name):
         row = measured(unit, name)
@@ -133,14 +170,24 @@ def main():
         hold = slack(row, "hold_slack")
         if setup is None or hold is None:
             sys.exit(f"port_budget: {unit}.{name} is not driven by a register")
-        return period - setup, hold
+        arrival = period - setup
+        logic = through(unit, name)
+        if logic is not None:
+            entry = follow((unit, name), lambda: max(input_max(unit, i) for i in linked(unit, "in")))
+            arrival = max(arrival, entry + logic)
+        return arrival, hold
 
     # Receiver view: port-to-register time including setup, and hold margin.
     def receiver_delays(unit, name):
         row = measured(unit, name)
         setup = slack(row, "setup_slack")
         hold = slack(row, "hold_slack")
-        return (0.0 if setup is None else period - setup), (0.0 if hold is None else hold)
+        receive = 0.0 if setup is None else period - setup
+        logic = through(unit, name)
+        if logic is not None:
+            exit_delay = follow((unit, name), lambda: max(output_max(unit, o) for o in linked(unit, "out")))
+            receive = max(receive, logic + exit_delay)
+        return receive, (0.0 if hold is None else hold)
 
     rows = []
     sums = []
@@ -166,11 +213,6 @@ def main():
             sums.append((f"{driver}.{port} -> {unit}.{name}", max_in + math.ceil(receive)))
 
     # A port that also drives a pin of the top keeps at least the pin budget.
-    outputs = {}
-    for (unit, name), drivers in sources.items():
-        for driver, port in drivers:
-            if driver in units:
-                outputs.setdefault((driver, port), []).append((unit, name))
     for unit in units:
         for (driver, port), receivers in sorted(outputs.items()):
             if driver != unit:
@@ -217,6 +259,14 @@ def main():
         "# The I2C pins are asynchronous to core_clock and only feed synchronizers.",
         "# They keep the pin budget with no exception, so the first synchronizer flop",
         "# still gets its hold fix in layout.",
+    ]
+    if any(row["through_slack"] != "none" for row in ports.values()):
+        lines += [
+            "# Where logic joins an input of a unit to an output, the input's receiver",
+            "# time and the output's arrival include that logic and the delay on the",
+            "# other side, so a path through three units is checked whole as well.",
+        ]
+    lines += [
         "# unit, port, direction, max and min delay in ps, driver or receivers",
         "set port_budget {",
     ]
