@@ -96,11 +96,11 @@ def layout_table(work, units):
     return header, rows, failed
 
 
-def size_table(work, units):
+def size_table(work, units, variant):
     header = ["unit", "cells", "area um2"]
     rows = []
     for unit in units:
-        path = work / "reports/asap7" / unit / "full/synth_stat.txt"
+        path = work / "reports/asap7" / unit / variant / "synth_stat.txt"
         lines = read(path)
         cells = [m.group(1) for line in lines for m in [STAT_CELLS.match(line)] if m]
         area = [m.group(1) for line in lines for m in [STAT_AREA.match(line)] if m]
@@ -113,13 +113,16 @@ def size_table(work, units):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--work", required=True, type=pathlib.Path)
-    parser.add_argument("--sizes", action="store_true", help="full-size synthesis cell counts")
+    parser.add_argument("--sizes", action="store_true", help="synthesis cell counts")
+    parser.add_argument("--variant", default="full", help="flow variant of --sizes, base for the layout sizes")
     parser.add_argument("units", nargs="+")
     args = parser.parse_args()
 
     try:
-        table = size_table if args.sizes else layout_table
-        header, rows, failed = table(args.work, args.units)
+        if args.sizes:
+            header, rows, failed = size_table(args.work, args.units, args.variant)
+        else:
+            header, rows, failed = layout_table(args.work, args.units)
     except ReportError as error:
         sys.exit(f"pnr_report: {error}")
     widths = [max(len(row[i]) for row in rows + [header]) for i in range(len(header))]

@@ -275,8 +275,9 @@ def main():
     lines.append("}")
     text = "\n".join(lines) + "\n" + SDC_BODY
     pathlib.Path(args.sdc).write_text(text)
+    worst_path, worst_total = max(sums, key=lambda item: item[1])
     print(f"port_budget: {len(rows)} port groups, {len(sums)} unit-to-unit paths, worst sum "
-          f"{max(total for _, total in sums)} ps of {period} ps")
+          f"{worst_total} ps of {period} ps ({worst_path})")
     if over:
         sys.exit(1)
 
