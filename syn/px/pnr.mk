@@ -24,8 +24,10 @@ $(addprefix px-pnr-,$(PX_PNR_UNITS)): px-pnr-%:
 
 # FULL-SIZE SYNTHESIS AND PORT TIMING
 # The clock comes from the block constraints, so that the port budget can be
-# measured before syn/px/unit.sdc exists.
+# measured before syn/px/unit.sdc exists. Units with a reduced layout size are
+# then synthesized at that size with the budget.
 PX_PNR_FULL := $(PX_PNR_DIR)/full
+PX_PNR_REDUCED := sl_px_hit_in
 
 px-pnr-sizes:
 	@mkdir -p $(PX_PNR_FULL)
@@ -39,6 +41,11 @@ px-pnr-sizes:
 			sta -no_init -no_splash -exit syn/pnr/port_timing.tcl > $(PX_PNR_FULL)/sta_$$unit.log || exit 1; \
 	done
 	python3 syn/pnr/pnr_report.py --work $(PX_PNR_WORK) --sizes $(PX_PNR_UNITS)
+	for unit in $(PX_PNR_REDUCED); do \
+		$(PX_PNR_FLOW) UNIT=$$unit synth > $(PX_PNR_DIR)/synth_$$unit.log 2>&1 \
+			|| { tail -20 $(PX_PNR_DIR)/synth_$$unit.log; exit 1; }; \
+	done
+	python3 syn/pnr/pnr_report.py --work $(PX_PNR_WORK) --sizes --variant base $(PX_PNR_REDUCED)
 
 px-pnr-budget:
 	python3 syn/pnr/port_budget.py --nets syn/px/nets.py --ports $(PX_PNR_FULL) --sdc syn/px/unit.sdc

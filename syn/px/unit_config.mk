@@ -13,4 +13,15 @@ export ADDITIONAL_LEFS = $(foreach m,$(PX_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
 export ADDITIONAL_LIBS = $(foreach m,$(PX_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
 export PDN_TCL = $(PLATFORM_DIR)/openRoad/pdn/grid_strategy-M1-M2-M5-M6.tcl
 
+# REDUCED SIZE
+# sl_px_hit_in is past 40,000 cells and is laid out with 4 of its 8 lanes. Its
+# ports keep the package widths, and the count outputs of lanes 4 to 7 are
+# left undriven. The FLOW_VARIANT full runs keep it at its real size.
+PX_CFG_TAIL = mem_words:512,ts_w:9,count_slots:32,in_fifo_depth:8,queue_depth:32,skip_runs:4,out_fifo_depth:16,num_out_links:4,slot_cycles:8
+ifneq ($(FLOW_VARIANT),full)
+ifeq ($(UNIT),sl_px_hit_in)
+export VERILOG_TOP_PARAMS = CFG '{num_groups:4,$(PX_CFG_TAIL)}
+endif
+endif
+
 include $(SL_ROOT)/syn/pnr/layout.mk
