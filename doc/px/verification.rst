@@ -1120,3 +1120,52 @@ took 42 to 120 s each, and the two that hold macros (M04 and M25) did not
 finish. The rows added or changed after the full run (the two new checks, the
 claim of M07 and the proofs with ``-Wno-error=index-oob``) were run one by
 one with ``--only``, and the target has not been run again end to end.
+
+Gate-level simulation
+---------------------
+
+The netlist of ``make px-synth`` is simulated with the platform's RVT cell
+models and the macro models of ``rtl/macros``, outside CI.
+
+``make px-gl-xstart`` runs the netlist in Icarus Verilog, where every flop
+and macro word starts at X. The testbench (``dv/px/gl``) holds ``rst_n`` low
+for 30 cycles, releases it 5 cycles before a bunch marker and runs 64
+crossings with idle drains and four triggers. At the reset latency of 400
+each trigger gives a ``NO_DATA`` event. The run fails if the outputs are
+already known before the reset, if ``out_strobe``, ``busy``, ``ts``,
+``hit_ready``, ``sda_oe`` or ``out_data`` is unknown in any cycle from the
+second cycle of reset on, if an output differs from its reset value before
+the first slot, from the slot timing of ``ts`` and ``out_strobe`` or from an
+idle ``busy``, ``hit_ready`` and ``sda_oe`` after it, or if no event word
+leaves.
+
+``make px-gl-top`` builds the harness, scoreboard and model of
+``dv/px/top`` with the netlist in place of the RTL, using the two-state
+sequential cell models of ``dv/gl``, and runs one test from random initial
+state (``smoke`` on seed 1 unless ``PX_GL_TEST`` and ``PX_GL_SEED`` say
+otherwise). The run is scored exactly as an RTL run.
+
+The netlist was synthesized from the RTL at commit ca3bcef (123,041 cells,
++1,223 ps of setup slack with ideal clocks).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Measured
+     - Target
+   * - ``px-gl-xstart``
+     - Every output known and as expected in all 553 cycles from the second
+       cycle of reset to the end of crossing 63, 63 strobes and four
+       ``NO_DATA`` events (8 event words). Compiled in 20 s, ran in 123 s.
+     - every control output known from the end of reset on
+   * - ``px-gl-top``
+     - ``smoke`` passes on seeds 1, 2 and 3 (``PX_GL_SEED``). Each run
+       compared 27, 30 and 37 events with 155, 222 and 225 hit words,
+       ``busy`` in 450,440 cycles and every counter read, and took 167,
+       274 and 143 s on the loaded machine.
+     - pass
+
+Verilating the netlist took 340 s and compiling the model 144 s at two
+jobs. No other top-level test and no upset run have been run on the
+netlist, and no netlist after layout exists yet.

@@ -135,8 +135,9 @@ Outside CI:
   `gl-upset` simulate the synthesized netlist.
 - Shoreline-PX: `make model` model-checks the buffer protocol with Murphi
   (it installs the Debian package rumur), `make px-fi-full` runs 20,000
-  flips, `make px-mutants` runs the planted test bugs and `make px-synth`
-  synthesizes the block for ASAP7.
+  flips, `make px-mutants` runs the planted test bugs, `make px-synth`
+  synthesizes the block for ASAP7, `make px-pnr` lays out its units, and
+  `make px-gl-xstart` and `px-gl-top` simulate the synthesized netlist.
 
 The tools are Verilator 5, slang, Yosys with `read_slang`, SymbiYosys,
 rumur, OpenROAD-flow-scripts for synthesis and layout, Icarus Verilog for the
@@ -259,7 +260,41 @@ unit-to-unit path of the budget sums to 1,365 ps of the 2,270 ps period
 | Worst setup slack, ASAP7 slow corner, synthesized netlist | +1,223 ps at 3,125 ps (the readout's first read from the trigger queue's head) | positive | `px-synth` |
 | Worst hold slack, same netlist | -18.9 ps, only at the two I2C synchronizer flops fed straight from input pins | positive | `px-synth` |
 | Area after synthesis | 26,235 µm² with the 19 memory macros, 123,041 cells | | `px-synth` |
-| Layout at 320 MHz | not run (see known issues) | routed, clean, no negative slack | `pnr` |
+| Netlist from X in Icarus | `out_strobe`, `busy`, `ts`, `hit_ready`, `sda_oe` and `out_data` known and as expected in all 553 cycles from the second cycle of reset to the end of 64 crossings, with four `NO_DATA` events sent | every control output known from the end of reset on | `px-gl-xstart` |
+| Harness test on the netlist | `smoke` passes on seeds 1, 2 and 3, with 27, 30 and 37 events and 155, 222 and 225 hit words as the model predicts and `busy` as predicted in 450,440 cycles per seed, in 143 to 274 s | pass | `px-gl-top` |
+| Unit port budget | worst unit-to-unit path 2,189 ps of 3,125 ps, from the trigger queue's head through the readout to the hit memory's read request | within the period | `px-pnr-budget` |
+| Layout at 320 MHz | not run (see known issues) | routed, clean, no negative slack | `px-pnr` |
+
+The synthesis and gate-level figures come from one `make px-synth` netlist
+of the RTL at commit ca3bcef. Timing after synthesis uses ideal clocks and
+no wires.
+
+Place and route runs unit by unit (`make px-pnr`, outside CI, one unit at a
+time) with the autoencoder's layout settings and scripts, from one
+`syn/px/unit_config.mk` and one `syn/px/unit.sdc`. The units hold the 16
+`fakeram7_256x32` macros of the hit memory, the two `fakeram_256x128` of the
+BX table and the `fakeram7_64x256` of the trigger queue, which go in with
+their LEF and Liberty files and the platform's macro power grid. The SDC
+gives every port separate minimum and maximum delays from a port budget
+measured on the full-size synthesized units (`make px-pnr-budget`), as for
+the autoencoder. The hit input unit and the readout have logic from inputs
+to outputs (the memory write and read requests), so the budget carries
+arrivals through them and a path across three units is budgeted whole.
+A smaller configuration of the whole block was not an option, because the
+package sizes the interface types for eight groups and the units other than
+the hit input unit alone sum to 57,704 cells. The hit input unit is past
+40,000 cells and is laid out with 4 of its 8 lanes. The full-size cell
+counts from the flow's synthesis (`px-pnr-sizes`) are:
+
+| Unit | Cells | Area (µm²) | Laid out at |
+| --- | --- | --- | --- |
+| `sl_px_timing` | 6,231 | 880 | full size |
+| `sl_px_hit_in` | 69,136 | 8,993 | 4 lanes (34,902 cells) |
+| `sl_px_hit_mem` | 1,608 | 5,656 with 16 macros | full size |
+| `sl_px_bx_table` | 3,717 | 3,241 with 2 macros | full size |
+| `sl_px_trigger` | 17,446 | 3,825 with 1 macro | full size |
+| `sl_px_readout` | 11,213 | 1,405 | full size |
+| `sl_px_slow_ctrl` | 17,489 | 2,759 | full size |
 
 ## Known issues
 
@@ -351,11 +386,21 @@ by reasoning, or a part not yet built.
 
 ### Shoreline-PX
 
-- Layout (`make pnr`) and gate-level simulation have not been set up or run
-  for Shoreline-PX, so its timing at 320 MHz is not signed off. The
-  synthesized netlist meets setup with ideal clocks and no wires. Its two
-  hold violations are the I2C synchronizer flops, which take input pins
-  with a zero minimum input delay, as in the autoencoder.
+- Shoreline-PX has not been laid out, so its timing at 320 MHz is not
+  signed off. `px-pnr` is set up and its port budget is measured, but no
+  unit has been run past synthesis. The synthesized netlist meets setup with
+  ideal clocks and no wires. Its two hold violations are the I2C
+  synchronizer flops, which take input pins with a zero minimum input
+  delay, as in the autoencoder.
+- The port timing gives one slack per port, so the budget pairs every input
+  of a unit that has logic to an output with every such output. Some paths
+  through the hit input unit and the readout are therefore budgeted longer
+  than they are.
+- The hit input unit is laid out with 4 lanes, so its shared inputs drive
+  half the load of the full unit and the other four lanes are taken to lay
+  out as the first four do.
+- The gate-level runs used the netlist of the RTL at commit ca3bcef, ran
+  `smoke` only, and are not part of CI.
 - `px-mutants` fails on one row. M25 (a loop bound of the hit memory's slot
   vote) survives its test and is believed equivalent, but its proof
   flattens the 16 hit-memory macros into flops and had not closed after 10
