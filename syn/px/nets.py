@@ -74,6 +74,8 @@ SOURCES = {
     ("sl_px_slow_ctrl", "event_count_i"): [("sl_px_timing", "event_count_o")],
     ("sl_px_slow_ctrl", "rcfg_i"): RCFG,
     ("sl_px_slow_ctrl", "cfg_refused_i"): [("sl_px_timing", "cfg_refused_o")],
+    ("sl_px_slow_ctrl", "skip_lost_i"): [("sl_px_trigger", "skip_lost_o")],
+    ("sl_px_slow_ctrl", "lost_count_i"): [("sl_px_bx_table", "lost_count_o")],
 }
 
 TOP_OUTPUTS = {
