@@ -258,16 +258,16 @@ unit-to-unit path of the budget sums to 1,365 ps of the 2,270 ps period
 | Fault injection | 20,000 flips over the reference load and a trigger-heavy load with skip runs and RESYNC, no miss; 2,000 in CI, no miss | no miss | `px-fi-full`, `px-fi-ci` |
 | RTL line and branch coverage | 97.6% of lines and 97.6% of branches | 90%, every cover point | `px-coverage` |
 | Planted test bugs | 30 rows: 24 killed by their unit tests, 3 proved equivalent, 2 waived with their reasons, 1 open (M25) | 30, at most two waived | `px-mutants` (missed, see known issues) |
-| Worst setup slack, ASAP7 slow corner, synthesized netlist | +1,223 ps at 3,125 ps (the readout's first read from the trigger queue's head) | positive | `px-synth` |
+| Worst setup slack, ASAP7 slow corner, synthesized netlist | +1,173 ps at 3,125 ps (the readout's first read from the trigger queue's head) | positive | `px-synth` |
 | Worst hold slack, same netlist | -18.9 ps, only at the two I2C synchronizer flops fed straight from input pins | positive | `px-synth` |
-| Area after synthesis | 26,235 µm² with the 19 memory macros, 123,041 cells | | `px-synth` |
+| Area after synthesis | 26,458 µm² with the 19 memory macros, 124,785 cells | | `px-synth` |
 | Netlist from X in Icarus | `out_strobe`, `busy`, `ts`, `hit_ready`, `sda_oe` and `out_data` known and as expected in all 553 cycles from the second cycle of reset to the end of 64 crossings, with four `NO_DATA` events sent | every control output known from the end of reset on | `px-gl-xstart` |
-| Harness test on the netlist | `smoke` passes on seeds 1, 2 and 3, with 27, 30 and 37 events and 155, 222 and 225 hit words as the model predicts and `busy` as predicted in 450,440 cycles per seed, in 143 to 274 s | pass | `px-gl-top` |
-| Unit port budget | worst unit-to-unit path 2,189 ps of 3,125 ps, from the trigger queue's head through the readout to the hit memory's read request | within the period | `px-pnr-budget` |
+| Harness test on the netlist | `smoke` passes on seeds 1, 2 and 3, with 27, 30 and 37 events and 155, 222 and 225 hit words as the model predicts and `busy` as predicted in 450,440 cycles per seed, in 166 to 169 s | pass | `px-gl-top` |
+| Unit port budget | worst unit-to-unit path 2,216 ps of 3,125 ps, from the trigger queue's head through the readout to the hit memory's read request | within the period | `px-pnr-budget` |
 | Layout at 320 MHz | not run (see known issues) | routed, clean, no negative slack | `px-pnr` |
 
 The synthesis and gate-level figures come from one `make px-synth` netlist
-of the RTL at commit ca3bcef. Timing after synthesis uses ideal clocks and
+of the RTL at commit 812a871. Timing after synthesis uses ideal clocks and
 no wires.
 
 Place and route runs unit by unit (`make px-pnr`, outside CI, one unit at a
@@ -278,24 +278,24 @@ BX table and the `fakeram7_64x256` of the trigger queue, which go in with
 their LEF and Liberty files and the platform's macro power grid. The SDC
 gives every port separate minimum and maximum delays from a port budget
 measured on the full-size synthesized units (`make px-pnr-budget`), as for
-the autoencoder. The hit input unit and the readout have logic from inputs
-to outputs (the memory write and read requests), so the budget carries
-arrivals through them and a path across three units is budgeted whole.
+the autoencoder. The hit input unit, the trigger unit and the readout have logic from
+inputs to outputs (among them the memory write and read requests), so the
+budget carries arrivals through them and a path across three units is budgeted whole.
 A smaller configuration of the whole block was not an option, because the
 package sizes the interface types for eight groups and the units other than
-the hit input unit alone sum to 57,704 cells. The hit input unit is past
+the hit input unit alone sum to 59,812 cells. The hit input unit is past
 40,000 cells and is laid out with 4 of its 8 lanes. The full-size cell
 counts from the flow's synthesis (`px-pnr-sizes`) are:
 
 | Unit | Cells | Area (µm²) | Laid out at |
 | --- | --- | --- | --- |
 | `sl_px_timing` | 6,231 | 880 | full size |
-| `sl_px_hit_in` | 69,136 | 8,993 | 4 lanes (34,902 cells) |
+| `sl_px_hit_in` | 68,714 | 8,915 | 4 lanes (34,836 cells) |
 | `sl_px_hit_mem` | 1,608 | 5,656 with 16 macros | full size |
-| `sl_px_bx_table` | 3,717 | 3,241 with 2 macros | full size |
-| `sl_px_trigger` | 17,446 | 3,825 with 1 macro | full size |
+| `sl_px_bx_table` | 3,808 | 3,252 with 2 macros | full size |
+| `sl_px_trigger` | 19,502 | 4,074 with 1 macro | full size |
 | `sl_px_readout` | 11,213 | 1,405 | full size |
-| `sl_px_slow_ctrl` | 17,489 | 2,759 | full size |
+| `sl_px_slow_ctrl` | 17,450 | 2,751 | full size |
 
 ## Known issues
 
@@ -395,12 +395,12 @@ by reasoning, or a part not yet built.
   delay, as in the autoencoder.
 - The port timing gives one slack per port, so the budget pairs every input
   of a unit that has logic to an output with every such output. Some paths
-  through the hit input unit and the readout are therefore budgeted longer
-  than they are.
+  through the hit input unit, the trigger unit and the readout are
+  therefore budgeted longer than they are.
 - The hit input unit is laid out with 4 lanes, so its shared inputs drive
   half the load of the full unit and the other four lanes are taken to lay
   out as the first four do.
-- The gate-level runs used the netlist of the RTL at commit ca3bcef, ran
+- The gate-level runs used the netlist of the RTL at commit 812a871, ran
   `smoke` only, and are not part of CI.
 - `px-mutants` fails on one row. M25 (a loop bound of the hit memory's slot
   vote) survives its test and is believed equivalent, but its proof
