@@ -147,9 +147,9 @@ onnxruntime (installed by `.ci/run`).
 
 ## Release 1.0 of Shoreline-AE
 
-Of the seven units, `sl_timing`, `sl_weight_store` and `sl_frame_builder`
-have passed `make pnr`, the store on its RTL before the repair-bank fix.
-`sl_link_align`, `sl_unpack_norm`, `sl_mac_array` and `sl_slow_ctrl` have
+Of the seven units, `sl_timing`, `sl_weight_store`, `sl_frame_builder` and
+`sl_unpack_norm` have passed `make pnr`, the store on its RTL before the
+repair-bank fix. `sl_link_align`, `sl_mac_array` and `sl_slow_ctrl` have
 not.
 
 Release 1.0 has every feature listed above, and no known data corruption or
@@ -196,7 +196,8 @@ each one is named with it.
 | Layout of `sl_timing` (full size) | 6,666 of 6,666 nets routed, 0 DRC, setup +797.9 ps (WC) and +982.6 ps (BC), hold +27.9 ps (WC) and +19.4 ps (BC), 858.2 µm², 6,651 cells | routed, clean, no negative slack | `pnr-sl_timing` |
 | Layout of `sl_weight_store` (full size, with its fakeram macros) | 5,724 of 5,724 nets routed, 0 DRC, setup +470.6 ps (WC) and +1,355.4 ps (BC), hold +23.4 ps (WC) and +10.9 ps (BC), 2,384.1 µm², 5,532 cells | routed, clean, no negative slack | `pnr-sl_weight_store` |
 | Layout of `sl_frame_builder` (full size) | 40,100 of 40,100 nets routed, 0 DRC, setup +618.5 ps (WC) and +1,225.0 ps (BC), hold +42.7 ps (WC) and +32.7 ps (BC), 5,597.9 µm², 39,537 cells, in 2 h 23 min on 8 threads | routed, clean, no negative slack | `pnr-sl_frame_builder` |
-| Layouts of `sl_link_align`, `sl_unpack_norm`, `sl_mac_array` and `sl_slow_ctrl` | not finished: each passed CTS and global routing with WC setup slack from +725 to +1,045 ps, then stopped in detailed routing | routed, clean, no negative slack | `pnr-<unit>` (missed, see known issues) |
+| Layout of `sl_unpack_norm` (full size) | 22,216 of 22,216 nets routed, 0 DRC, setup +1,055.1 ps (WC) and +1,608.9 ps (BC), hold +21.7 ps (WC) and +28.1 ps (BC), 2,884.1 µm², 21,887 cells, in 1 h 36 min on 8 threads | routed, clean, no negative slack | `pnr-sl_unpack_norm` |
+| Layouts of `sl_link_align`, `sl_mac_array` and `sl_slow_ctrl` | not finished: each passed CTS and global routing with WC setup slack from +725 to +1,045 ps, then stopped in detailed routing | routed, clean, no negative slack | `pnr-<unit>` (missed, see known issues) |
 | Formal proofs | triplicated register and output strobe; weight store: one port grant per cycle, a ring repair granted in its own MAC cycle of the next slot from the bank of that slot, a scrub write-back never on an address written after its read (all unbounded, `abc pdr`); a taken commit ends within `N + 142` crossings (4-step induction) | pass | `formal` |
 | Weight sets never mixed in a frame | proved unbounded at full size with ring repairs in any cycle (4-step induction), and the same property holds as `a_set_words` in every top-level run | proved | `formal-commit_sets` |
 | Fault injection, 20,000 single-flop flips over two stimuli | no miss on the released RTL: no latency slip, no frame changed by triplicated or ECC state, no ring or datapath flip spoiling more than one frame, every spoiled ring frame flagged | no miss | `fi-full` |
@@ -316,20 +317,18 @@ by reasoning, or a part not yet built.
   Scales of 9 and 10 reach 98.23% and 100% only by clamping a feature on
   11.7% and 37.5% of the crossings. The other four cases reach 99.10%
   (`narrow_core`) to 100%.
-- Place and route is signed off for `sl_timing` and `sl_frame_builder`
-  (released RTL) and `sl_weight_store` (RTL before the repair-bank fix,
-  which adds one triplicated flop and a bank select on the repair address,
-  so the store must be laid out again). `sl_frame_builder` passed on its
-  third attempt, run alone with all eight threads, where detailed routing
-  converged from 8,629 to 0 violations in seven passes. The
-  other four units are not signed off after two attempts each and have not
+- Place and route is signed off for `sl_timing`, `sl_frame_builder` and
+  `sl_unpack_norm` (released RTL) and `sl_weight_store` (RTL before the
+  repair-bank fix, which adds one triplicated flop and a bank select on the
+  repair address, so the store must be laid out again). `sl_frame_builder`
+  and `sl_unpack_norm` passed on their third attempts, each run alone with
+  all eight threads, where detailed routing converged to 0 violations in
+  seven passes (from 8,629 and 6,165, at a peak of 13.6 GB and 9.0 GB). The
+  other three units are not signed off after two attempts each and have not
   had their third, one-at-a-time attempt yet. No failing timing path was
   found. Every second attempt passed CTS and global routing with positive
   WC setup slack, and the misses are run time and memory in detailed
   routing (7 to 9 GB and over 45 minutes per unit at two threads):
-  - `sl_unpack_norm`: the first attempt was stopped in detailed routing when
-    the SDC changed. The second passed global routing at +1,032.4 ps and was
-    killed for memory at 70% of the first detailed-routing pass.
   - `sl_mac_array` (reduced): the first attempt was stopped in detailed
     routing after more than an hour. The second passed global routing at
     +725.3 ps and was killed for memory at 70% of the first pass.
