@@ -1,6 +1,7 @@
 rtl/prim/sl_prim_pkg.sv
 rtl/prim/sl_voter.sv
 rtl/prim/sl_tmr_reg.sv
+rtl/prim/sl_error_reg.sv
 rtl/prim/sl_release_mask.sv
 rtl/prim/sl_secded_enc.sv
 rtl/prim/sl_secded_dec.sv
@@ -11,5 +12,7 @@ rtl/prim/sl_sync.sv
 rtl/prim/sl_csa_tree.sv
 rtl/prim/sl_crc8.sv
 rtl/prim/sl_fcmd_vote.sv
+rtl/prim/sl_slot_phase.sv
 rtl/prim/sl_i2c_filter.sv
 rtl/prim/sl_i2c_target.sv
+rtl/prim/sl_i2c_port.sv

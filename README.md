@@ -136,7 +136,9 @@ Outside CI:
   `gl-upset` simulate the synthesized netlist.
 - Shoreline-PX: `make model` model-checks the buffer protocol with Murphi
   (it installs the Debian package rumur), `make px-fi-full` runs 20,000
-  flips and `make px-synth` synthesizes the block for ASAP7.
+  flips, `make px-synth` synthesizes the block for ASAP7, `make px-pnr`
+  lays out its units, and `make px-gl-xstart` and `px-gl-top` simulate the
+  synthesized netlist.
 
 The tools are Verilator 5, slang, Yosys with `read_slang`, SymbiYosys,
 rumur, OpenROAD-flow-scripts for synthesis and layout, Icarus Verilog for the
@@ -145,9 +147,9 @@ onnxruntime (installed by `.ci/run`).
 
 ## Release 1.0 of Shoreline-AE
 
-Of the seven units, `sl_timing`, `sl_weight_store` and `sl_frame_builder`
-have passed `make pnr`, the store on its RTL before the repair-bank fix.
-`sl_link_align`, `sl_unpack_norm`, `sl_mac_array` and `sl_slow_ctrl` have
+Of the seven units, `sl_timing`, `sl_weight_store`, `sl_frame_builder` and
+`sl_unpack_norm` have passed `make pnr`, the store on its RTL before the
+repair-bank fix. `sl_link_align`, `sl_mac_array` and `sl_slow_ctrl` have
 not.
 
 Release 1.0 has every feature listed above, and no known data corruption or
@@ -194,7 +196,8 @@ each one is named with it.
 | Layout of `sl_timing` (full size) | 6,666 of 6,666 nets routed, 0 DRC, setup +797.9 ps (WC) and +982.6 ps (BC), hold +27.9 ps (WC) and +19.4 ps (BC), 858.2 µm², 6,651 cells | routed, clean, no negative slack | `pnr-sl_timing` |
 | Layout of `sl_weight_store` (full size, with its fakeram macros) | 5,724 of 5,724 nets routed, 0 DRC, setup +470.6 ps (WC) and +1,355.4 ps (BC), hold +23.4 ps (WC) and +10.9 ps (BC), 2,384.1 µm², 5,532 cells | routed, clean, no negative slack | `pnr-sl_weight_store` |
 | Layout of `sl_frame_builder` (full size) | 40,100 of 40,100 nets routed, 0 DRC, setup +618.5 ps (WC) and +1,225.0 ps (BC), hold +42.7 ps (WC) and +32.7 ps (BC), 5,597.9 µm², 39,537 cells, in 2 h 23 min on 8 threads | routed, clean, no negative slack | `pnr-sl_frame_builder` |
-| Layouts of `sl_link_align`, `sl_unpack_norm`, `sl_mac_array` and `sl_slow_ctrl` | not finished: each passed CTS and global routing with WC setup slack from +725 to +1,045 ps, then stopped in detailed routing | routed, clean, no negative slack | `pnr-<unit>` (missed, see known issues) |
+| Layout of `sl_unpack_norm` (full size) | 22,216 of 22,216 nets routed, 0 DRC, setup +1,055.1 ps (WC) and +1,608.9 ps (BC), hold +21.7 ps (WC) and +28.1 ps (BC), 2,884.1 µm², 21,887 cells, in 1 h 36 min on 8 threads | routed, clean, no negative slack | `pnr-sl_unpack_norm` |
+| Layouts of `sl_link_align`, `sl_mac_array` and `sl_slow_ctrl` | not finished: each passed CTS and global routing with WC setup slack from +725 to +1,045 ps, then stopped in detailed routing | routed, clean, no negative slack | `pnr-<unit>` (missed, see known issues) |
 | Formal proofs | triplicated register and output strobe; weight store: one port grant per cycle, a ring repair granted in its own MAC cycle of the next slot from the bank of that slot, a scrub write-back never on an address written after its read (all unbounded, `abc pdr`); a taken commit ends within `N + 142` crossings (4-step induction) | pass | `formal` |
 | Weight sets never mixed in a frame | proved unbounded at full size with ring repairs in any cycle (4-step induction), and the same property holds as `a_set_words` in every top-level run | proved | `formal-commit_sets` |
 | Fault injection, 20,000 single-flop flips over two stimuli | no miss on the released RTL: no latency slip, no frame changed by triplicated or ECC state, no ring or datapath flip spoiling more than one frame, every spoiled ring frame flagged | no miss | `fi-full` |
@@ -252,14 +255,48 @@ unit-to-unit path of the budget sums to 1,365 ps of the 2,270 ps period
 | IDLE words while events wait | none beyond the rule of the specification in any run | none | `px-top-test` |
 | Unit testbenches | timing, slow control, lanes, count array, BX table, trigger unit, readout and a smoke run of the top pass | pass | `px-unit` |
 | Protocol models | buffer model at five sizes (0.24 to 1.9 million states) and cycle model at two sizes (up to 3.4 million states) pass, and four counterexample runs stop on their expected errors | pass | `model` |
-| Formal proofs | lane pointers, a record written once at its reserved address, queue order, trigger count, output strobe (unbounded); lane data and free pointer (bounded at 40 cycles) | pass | `px-formal` |
+| Formal proofs | lane pointers, a record written once at its reserved address, every closing count equal to the records accepted for its crossing, queue order, trigger count, free pointer, output strobe (unbounded); lane data (bounded at 40 cycles); a skip entry at the queue head with an entry behind it, reached in step 44 (cover) | pass | `px-formal` |
 | Fault injection | 20,000 flips over the reference load and a trigger-heavy load with skip runs and RESYNC, no miss: no flip moved `out_strobe` or `ts` or set an `ERROR` bit, no triplicated or ECC flip changed or moved an event or moved `busy`, and no datapath flip spoiled more than one event or delayed another; 2,000 in CI, no miss | no miss | `px-fi-full`, `px-fi-ci` |
 | RTL line and branch coverage | 97.6% of lines and 97.6% of branches | 90%, every cover point | `px-coverage` |
 | Planted test bugs | 30 rows: 24 killed by their unit tests, 6 proved equivalent, none waived | 30, at most two waived | `px-mutants` |
-| Worst setup slack, ASAP7 slow corner, synthesized netlist | +1,223 ps at 3,125 ps (the readout's first read from the trigger queue's head) | positive | `px-synth` |
+| Worst setup slack, ASAP7 slow corner, synthesized netlist | +1,173 ps at 3,125 ps (the readout's first read from the trigger queue's head) | positive | `px-synth` |
 | Worst hold slack, same netlist | -18.9 ps, only at the two I2C synchronizer flops fed straight from input pins | positive | `px-synth` |
-| Area after synthesis | 26,235 µm² with the 19 memory macros, 123,041 cells | | `px-synth` |
-| Layout at 320 MHz | not run (see known issues) | routed, clean, no negative slack | `pnr` |
+| Area after synthesis | 26,458 µm² with the 19 memory macros, 124,785 cells | | `px-synth` |
+| Netlist from X in Icarus | `out_strobe`, `busy`, `ts`, `hit_ready`, `sda_oe` and `out_data` known and as expected in all 553 cycles from the second cycle of reset to the end of 64 crossings, with four `NO_DATA` events sent | every control output known from the end of reset on | `px-gl-xstart` |
+| Harness test on the netlist | `smoke` passes on seeds 1, 2 and 3, with 27, 30 and 37 events and 155, 222 and 225 hit words as the model predicts and `busy` as predicted in 450,440 cycles per seed, in 166 to 169 s | pass | `px-gl-top` |
+| Unit port budget | worst unit-to-unit path 2,216 ps of 3,125 ps, from the trigger queue's head through the readout to the hit memory's read request | within the period | `px-pnr-budget` |
+| Layout at 320 MHz | not run (see known issues) | routed, clean, no negative slack | `px-pnr` |
+
+The synthesis and gate-level figures come from one `make px-synth` netlist
+of the RTL at commit 812a871. Timing after synthesis uses ideal clocks and
+no wires.
+
+Place and route runs unit by unit (`make px-pnr`, outside CI, one unit at a
+time) with the autoencoder's layout settings and scripts, from one
+`syn/px/unit_config.mk` and one `syn/px/unit.sdc`. The units hold the 16
+`fakeram7_256x32` macros of the hit memory, the two `fakeram_256x128` of the
+BX table and the `fakeram7_64x256` of the trigger queue, which go in with
+their LEF and Liberty files and the platform's macro power grid. The SDC
+gives every port separate minimum and maximum delays from a port budget
+measured on the full-size synthesized units (`make px-pnr-budget`), as for
+the autoencoder. The hit input unit, the trigger unit and the readout have logic from
+inputs to outputs (among them the memory write and read requests), so the
+budget carries arrivals through them and a path across three units is budgeted whole.
+A smaller configuration of the whole block was not an option, because the
+package sizes the interface types for eight groups and the units other than
+the hit input unit alone sum to 59,812 cells. The hit input unit is past
+40,000 cells and is laid out with 4 of its 8 lanes. The full-size cell
+counts from the flow's synthesis (`px-pnr-sizes`) are:
+
+| Unit | Cells | Area (µm²) | Laid out at |
+| --- | --- | --- | --- |
+| `sl_px_timing` | 6,231 | 880 | full size |
+| `sl_px_hit_in` | 68,714 | 8,915 | 4 lanes (34,836 cells) |
+| `sl_px_hit_mem` | 1,608 | 5,656 with 16 macros | full size |
+| `sl_px_bx_table` | 3,808 | 3,252 with 2 macros | full size |
+| `sl_px_trigger` | 19,502 | 4,074 with 1 macro | full size |
+| `sl_px_readout` | 11,213 | 1,405 | full size |
+| `sl_px_slow_ctrl` | 17,450 | 2,751 | full size |
 
 ## Known issues
 
@@ -280,20 +317,18 @@ by reasoning, or a part not yet built.
   Scales of 9 and 10 reach 98.23% and 100% only by clamping a feature on
   11.7% and 37.5% of the crossings. The other four cases reach 99.10%
   (`narrow_core`) to 100%.
-- Place and route is signed off for `sl_timing` and `sl_frame_builder`
-  (released RTL) and `sl_weight_store` (RTL before the repair-bank fix,
-  which adds one triplicated flop and a bank select on the repair address,
-  so the store must be laid out again). `sl_frame_builder` passed on its
-  third attempt, run alone with all eight threads, where detailed routing
-  converged from 8,629 to 0 violations in seven passes. The
-  other four units are not signed off after two attempts each and have not
+- Place and route is signed off for `sl_timing`, `sl_frame_builder` and
+  `sl_unpack_norm` (released RTL) and `sl_weight_store` (RTL before the
+  repair-bank fix, which adds one triplicated flop and a bank select on the
+  repair address, so the store must be laid out again). `sl_frame_builder`
+  and `sl_unpack_norm` passed on their third attempts, each run alone with
+  all eight threads, where detailed routing converged to 0 violations in
+  seven passes (from 8,629 and 6,165, at a peak of 13.6 GB and 9.0 GB). The
+  other three units are not signed off after two attempts each and have not
   had their third, one-at-a-time attempt yet. No failing timing path was
   found. Every second attempt passed CTS and global routing with positive
   WC setup slack, and the misses are run time and memory in detailed
   routing (7 to 9 GB and over 45 minutes per unit at two threads):
-  - `sl_unpack_norm`: the first attempt was stopped in detailed routing when
-    the SDC changed. The second passed global routing at +1,032.4 ps and was
-    killed for memory at 70% of the first detailed-routing pass.
   - `sl_mac_array` (reduced): the first attempt was stopped in detailed
     routing after more than an hour. The second passed global routing at
     +725.3 ps and was killed for memory at 70% of the first pass.
@@ -351,11 +386,21 @@ by reasoning, or a part not yet built.
 
 ### Shoreline-PX
 
-- Layout (`make pnr`) and gate-level simulation have not been set up or run
-  for Shoreline-PX, so its timing at 320 MHz is not signed off. The
-  synthesized netlist meets setup with ideal clocks and no wires. Its two
-  hold violations are the I2C synchronizer flops, which take input pins
-  with a zero minimum input delay, as in the autoencoder.
+- Shoreline-PX has not been laid out, so its timing at 320 MHz is not
+  signed off. `px-pnr` is set up and its port budget is measured, but no
+  unit has been run past synthesis. The synthesized netlist meets setup with
+  ideal clocks and no wires. Its two hold violations are the I2C
+  synchronizer flops, which take input pins with a zero minimum input
+  delay, as in the autoencoder.
+- The port timing gives one slack per port, so the budget pairs every input
+  of a unit that has logic to an output with every such output. Some paths
+  through the hit input unit, the trigger unit and the readout are
+  therefore budgeted longer than they are.
+- The hit input unit is laid out with 4 lanes, so its shared inputs drive
+  half the load of the full unit and the other four lanes are taken to lay
+  out as the first four do.
+- The gate-level runs used the netlist of the RTL at commit 812a871, ran
+  `smoke` only, and are not part of CI.
 - `px-mutants` joined CI as a lane of its own after the last full
   `.ci/run`, so the 18.4 minutes of that run do not include it, and a full
   `.ci/run` with it has not run. The target alone took MINUTES_PLACEHOLDER
@@ -370,10 +415,13 @@ by reasoning, or a part not yet built.
   (`read_group_q`) dropped a hit word of one event, and the 17 events behind
   it left up to a crossing early, which the upset rule allows because none
   was delayed.
-- The closing pointer against the reservation pointer is not proved. The
-  free-pointer proof is bounded at 40 cycles and never reaches a skip entry
-  at the head with an entry behind it, which only simulation checks
-  (`skip_head`).
+- The closing pointer against the reservation pointer is not proved. Each
+  closing is proved to move it past exactly the records accepted for its
+  crossing, but the relation between the two pointers needs the sum over
+  the 32 count slots as an invariant, and no try with it closed. It is
+  checked in simulation only, in `px-formal-sim` against the harness count
+  of open records and by a lane assertion in `px-unit-lane`,
+  `px-unit-smoke` and `px-top-test`.
 - The Murphi models leave out BX labels, the size limit, SEC-DED, the mask,
   busy, the output FIFO, reset, upsets and configuration changes, and the
   cycle model covers one group without RESYNC.
