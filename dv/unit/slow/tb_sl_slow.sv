@@ -646,8 +646,9 @@ module tb_sl_slow;
   endtask
 
   // SYNCHRONIZER UPSETS
-  // One flip in the synchronizer of one pin chain after every SCL fall or
-  // controller SDA change, in the cycles where it moves that chain's edge.
+  // One flip in the synchronizer or SDA skew stages of one pin chain after
+  // every SCL fall or controller SDA change, in the cycles where it moves
+  // that chain's edge.
   logic upset_scl = 1'b0;
   logic upset_sda = 1'b0;
   int sync_upsets = 0;
@@ -657,6 +658,24 @@ module tb_sl_slow;
       0: dut.u_i2c.g_chain[0].u_sync.sync_q[line] = !dut.u_i2c.g_chain[0].u_sync.sync_q[line];
       1: dut.u_i2c.g_chain[1].u_sync.sync_q[line] = !dut.u_i2c.g_chain[1].u_sync.sync_q[line];
       default: dut.u_i2c.g_chain[2].u_sync.sync_q[line] = !dut.u_i2c.g_chain[2].u_sync.sync_q[line];
+    endcase
+    sync_upsets++;
+  endtask
+
+  task automatic flip_skew(input int chain, input int stage);
+    case (chain)
+      0: begin
+        dut.u_i2c.g_chain[0].u_sda_filter.g_skew.skew_q[stage] =
+            !dut.u_i2c.g_chain[0].u_sda_filter.g_skew.skew_q[stage];
+      end
+      1: begin
+        dut.u_i2c.g_chain[1].u_sda_filter.g_skew.skew_q[stage] =
+            !dut.u_i2c.g_chain[1].u_sda_filter.g_skew.skew_q[stage];
+      end
+      default: begin
+        dut.u_i2c.g_chain[2].u_sda_filter.g_skew.skew_q[stage] =
+            !dut.u_i2c.g_chain[2].u_sda_filter.g_skew.skew_q[stage];
+      end
     endcase
     sync_upsets++;
   endtask
@@ -673,7 +692,8 @@ module tb_sl_slow;
     if (upset_sda) begin
       repeat ($urandom_range(19, 26)) @(posedge clk);
       #0.1;
-      flip_sync($urandom_range(2), 0);
+      if ($urandom_range(1)) flip_sync($urandom_range(2), 0);
+      else flip_skew($urandom_range(2), $urandom_range(1));
     end
   end
 
