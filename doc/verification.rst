@@ -65,7 +65,9 @@ Unit testbenches
      - ``sl_slow_ctrl``
      - I2C protocol and timing, every register's reset value and access,
        commit validation, refused shadow writes, the weight window,
-       counters, spike filtering, reset in the middle of a transfer
+       counters, spike filtering, a flip in one pin chain's synchronizer or
+       SDA skew stage at every edge of a zero-hold and a minimum-setup
+       controller, reset in the middle of a transfer
 
 Top-level tests
 ---------------
@@ -73,7 +75,10 @@ Top-level tests
 ``make top-test`` runs these through ``sl_top``. Every test except
 ``model_self``, which draws nothing, runs on the seeds 1, 2 and 3
 (``TOP_SEEDS``), each run in its own process and ``TOP_JOBS`` at a time, the
-longest first. The encoder cases keep their accumulator dumps for
+longest first. ``smoke`` runs on seed 7 only (``TOP_FIXED_RUNS``). On that
+seed the random power-up values leave ``sda_oe`` high until the first clock
+edge, because Verilator clears a flop only on a falling edge of its reset
+net, so the run checks that the harness gives that edge in reset. The encoder cases keep their accumulator dumps for
 ``encoder-check`` from seed 1. A failing run listed under ``top-test`` in
 ``dv/known_failures.tsv`` (by test, or by test and seed) is reported as a
 known failure and does not fail the target.
@@ -86,6 +91,8 @@ known failure and does not fail the target.
    * - ``model_self``
      - the model against hand-computed values (fast-command table, channel
        code, energy, CRC)
+   * - ``smoke``
+     - the standard setup and one register read, every frame compared
    * - ``uc1_l8_a3``, ``uc1_l16``
      - use case 1: 10,000 crossings of traffic with a single-lane realign,
        an early and a late ORBIT_START and three ring repairs, at ``L = 8,
