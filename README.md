@@ -178,7 +178,7 @@ each one is named with it.
 
 | Result | Measured | Target | Make target |
 | --- | --- | --- | --- |
-| Frame timing | every frame of every top-level test, 85 runs over three seeds, in cycle 0 of crossing `t + L`, `out_strobe` once per 11 cycles, zero cycles of deviation | zero deviation | `top-test` |
+| Frame timing | every frame of every top-level test, 86 runs (three seeds, and `smoke` on seed 7 as well), in cycle 0 of crossing `t + L`, `out_strobe` once per 11 cycles, zero cycles of deviation | zero deviation | `top-test` |
 | Fixed depth `P` | 5 crossings (`uc1_l8_a3` runs at `L = 8`, `A = 3`) | 5 or fewer | `top-test` |
 | Multiplier utilization | 2,400 products in 2,464 lane-cycles (97.4%) | 97.4% | `unit-mac` |
 | Feature before rounding against `x_c * 2^k / S`, every code, scale and mantissa | within 0.0694 LSB; features within 0.5643 LSB | 0.08 LSB, 0.58 LSB | `unit-norm` |
