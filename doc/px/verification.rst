@@ -946,7 +946,10 @@ try with that sum was stopped undecided on the shared machine: induction
 over 4 and 6 cycles after 5 to 10 minutes (yices and bitwuzla, also with
 the closing count taken from the count proof and the count array cut),
 ``abc pdr`` at the 900 s time-out, and a bounded check from reset (``abc
-bmc3``) at step 25, where a step took 6 s. Two simulation checks cover the claim:
+bmc3``) at step 25, where a step took 6 s. Counting the open records by
+crossing age instead, so that every step compares neighbouring ages only,
+was also undecided after 10 minutes, and it slowed the count proof past 10
+minutes as well. Two simulation checks cover the claim:
 
 - In ``px-formal-sim`` the lane harness asserts, in every cycle outside the
   RESYNC cycle, that reservation minus the table's closing pointer equals
