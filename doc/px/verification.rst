@@ -1148,7 +1148,7 @@ against the unit test named in its row, never switched on in the product.
 The lines were drawn once with ``make px-mutants-draw`` (seed
 ``shoreline-px``), which picks 15 lines with ``shuf`` from the control files
 and 15 from the datapath files, and takes each fault from the fixed list of
-operators in ``dv/mutants/draw.py``. The table is only ever extended.
+operators in ``dv/mutants/draw.py``. Later draws only add rows.
 
 A row whose line moves keeps its old and new text and gets the new line
 number. A row leaves the table only if its line is gone or it does not
@@ -1280,7 +1280,23 @@ Verilator compiles most of the model through files that only include other
 C++ files, so a changed source never reached the key. The wrapper was
 dropped.
 
-RESULTS_PLACEHOLDER
+The whole target passed twice on this machine with three rows at a time
+(``make px-mutants PX_MUTANT_JOBS=3``), with 24 rows killed and 6 proved
+each time. The runs took 42.3 minutes (64 CPU minutes) and 29.9 minutes (52
+CPU minutes), of which the proofs took 4 and 1.5 minutes, most of it the
+register-file proof of M07. The machine was shared with a place-and-route
+run and other builds at a load average of 17 to 20, so the figures are
+pessimistic. After the last merges, the rows of the timing and slow-control
+testbenches (M01, M07, M26 and M32) and their unchanged copies were run
+again with ``--only``, because their RTL or testbench had changed, and M07
+was proved again. The other rows' files had not changed since the second
+run.
+
+CI runs the target as the part ``pxmutants`` in a lane of its own with four
+rows at a time, so that it can use all eight cores once the other lanes end.
+A full ``.ci/run`` with this lane has not run. Spread over eight cores, the
+52 to 64 CPU minutes would add about 7 to 8 minutes to the 18.4 minutes of
+the last idle run.
 
 Gate-level simulation
 ---------------------

@@ -1,5 +1,5 @@
 # PLANTED TEST BUGS
-# The table was drawn once with px-mutants-draw and is only ever extended.
+# The table was drawn once with px-mutants-draw, and later draws only add rows.
 PX_MUTANT_CONTROL := rtl/px/sl_px_timing.sv rtl/px/timing/sl_px_fcmd_decode.sv \
 	rtl/px/timing/sl_px_slot_count.sv rtl/px/timing/sl_px_run_cfg.sv \
 	rtl/px/sl_px_slow_ctrl.sv rtl/px/slow/sl_px_regfile.sv rtl/px/slow/sl_px_counters.sv \

@@ -403,9 +403,11 @@ by reasoning, or a part not yet built.
   `smoke` only, and are not part of CI.
 - `px-mutants` joined CI as a lane of its own after the last full
   `.ci/run`, so the 18.4 minutes of that run do not include it, and a full
-  `.ci/run` with it has not run. The target alone took MINUTES_PLACEHOLDER
-  with three rows at a time on this machine while a place-and-route run and
-  other builds shared it, so the figure is pessimistic.
+  `.ci/run` with it has not run. The target alone took 29.9 and 42.3
+  minutes (52 and 64 CPU minutes) in two runs with three rows at a time on
+  this machine while a place-and-route run and other builds shared it, and
+  CI gives it four. Spread over eight cores it would add about 7 to 8
+  minutes to an idle CI run, which is an estimate.
 - The proof of M11 (`flight_last` of the readout sequencer) holds with the
   three copies of the sequencer's inputs alike. With two copies upset in
   different ways in one cycle the mutant can change the voted pop, which
