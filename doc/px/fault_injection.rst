@@ -2,14 +2,15 @@ Shoreline-PX fault injection
 ============================
 
 We flip single flops of ``sl_px_top`` in a Verilator model and compare the
-links, ``out_strobe``, ``ts`` and ``busy`` with an unflipped run of the same
-stimulus. The unflipped run is driven by the top-level harness and scored
-against the reference model, so the campaign judges the flipped block
-against a run that is itself checked. The target is the Upsets section of
+links, ``out_strobe``, ``ts``, ``busy`` and ``hit_ready`` with an unflipped
+run of the same stimulus. The unflipped run is driven by the top-level
+harness and scored against the reference model, so the campaign judges the
+flipped block against a run that is itself checked. The target is the Upsets section of
 the interface specification, applied to every flop of the block. No single
-flip moves ``out_strobe`` or ``ts`` or sets an ``ERROR`` bit. A flip in triplicated or ECC-protected
-state changes no event and does not move ``busy``. A flip in a datapath
-flop spoils at most one event and delays or skips no other.
+flip moves ``out_strobe``, ``ts`` or ``hit_ready`` or sets an ``ERROR``
+bit. A flip in triplicated or ECC-protected state changes no event and does
+not move ``busy``. A flip in a datapath flop spoils at most one event and
+delays or skips no other.
 
 The method is the one of the autoencoder campaign (Fault injection):
 flops listed from Verilator's elaborated tree, an unflipped run with
@@ -154,7 +155,7 @@ would put nine flips in ten into the macros.
      - Datapath
      - Everything else: counter event registers, the output register
        ``out_data_o``, the readout's load register, the hit
-       memory read control, ``hit_ready``, the RESYNC discard sums, the
+       memory read control, the RESYNC discard sums, the
        I2C synchronizers and filter skew, the fast-command samples
      - 585
      - 32
@@ -188,7 +189,8 @@ is spoiled when it is changed or delayed.
 
 The rule is judged per flop class. A flip is a miss when:
 
-- any flop moved ``out_strobe`` or ``ts`` in any cycle of the replay, or
+- any flop moved ``out_strobe``, ``ts`` or ``hit_ready`` in any cycle of
+  the replay, or
   left a bit of the voted ``ERROR`` register set at a checkpoint where the
   unflipped run had it clear;
 - a triplicated or ECC flop changed or moved an event, or moved ``busy``;
@@ -202,9 +204,8 @@ leaves earlier, because a spoiled event ahead of it lost words, is not
 delayed, and the summary lists such flips without judging them.
 
 The summary also reports, without judging them, flips that changed
-``hit_ready`` or ``sda_oe``, datapath flips that moved ``busy``, flips
-whose state still differed at the end of the watch, and flips counted by
-counters 28 to 37. The summary fails when the harness
+``sda_oe``, datapath flips that moved ``busy``, flips whose state still
+differed at the end of the watch, and flips counted by counters 28 to 37. The summary fails when the harness
 did not pass the unflipped run, when a self-test failed, when a worker
 is missing or a flip did not run, and on a flip line it cannot parse. A miss
 listed in ``dv/px/known_failures.tsv`` as ``px-fi-ci:<stimulus>:<flop>``

@@ -737,15 +737,17 @@ struct Difference {
 };
 
 // VERDICT
-// No flip may move out_strobe or ts or set an ERROR bit. A triplicated or
+// No flip may move out_strobe, ts or hit_ready or set an ERROR bit. A triplicated or
 // ECC flip changes or moves no event and leaves busy alone. A datapath flip
 // may spoil one event, and every other event must leave intact and no
 // later than in the unflipped run, so a headerless part after a false
 // trailer is taken with the event it split but cannot hide a later event
 // that it delayed.
-std::vector<std::string> judge(Kind kind, const Difference& difference, bool slipped, bool busy, bool error) {
+std::vector<std::string> judge(Kind kind, const Difference& difference, bool slipped, bool busy, bool error,
+                               bool ready) {
   std::vector<std::string> causes;
   if (slipped) causes.push_back("out_strobe or ts moved");
+  if (ready) causes.push_back("hit_ready moved");
   if (error) causes.push_back("ERROR bit set");
   if (kind == Kind::kTmr || kind == Kind::kEcc) {
     if (difference.events() > 0) causes.push_back("event changed");
@@ -1085,7 +1087,7 @@ bool self_test(Campaign& campaign) {
   for (const Flop* copy : campaign.table.ts_copies)
     ts.bits.push_back({static_cast<size_t>(copy - campaign.table.flops.data()), 0});
   const Result moved = campaign.run(ts);
-  report(moved.slip_cycle >= 0 && !judge(Kind::kTmr, Difference{}, true, false, false).empty(),
+  report(moved.slip_cycle >= 0 && !judge(Kind::kTmr, Difference{}, true, false, false, false).empty(),
          "bit 0 flipped in all three ts copies moves ts (" + moved.slip + ")");
 
   // Two bits of a hit-memory word that is read make a double error, which
@@ -1171,8 +1173,8 @@ bool self_test(Campaign& campaign) {
   for (size_t k = planted.strobes.size() - 1; k > 0; k--) planted.strobes[k].words = planted.strobes[k - 1].words;
   planted.strobes.front().words.fill(kIdleWord);
   const Difference late = campaign.compare(planted);
-  report(late.events() == 0 && late.moved == 1 && late.delayed == 1 && judge(Kind::kDatapath, late, false, false, false).empty() &&
-             !judge(Kind::kEcc, late, false, false, false).empty(),
+  report(late.events() == 0 && late.moved == 1 && late.delayed == 1 && judge(Kind::kDatapath, late, false, false, false, false).empty() &&
+             !judge(Kind::kEcc, late, false, false, false, false).empty(),
          "an event sent one crossing late is one moved event, a miss for protected state only");
 
   // The first event changed and a later one a crossing late
@@ -1182,7 +1184,7 @@ bool self_test(Campaign& campaign) {
   for (size_t k = e2 + 1 - s; k > s2 - s; k--) planted.strobes[k].words = planted.strobes[k - 1].words;
   planted.strobes[s2 - s].words.fill(kIdleWord);
   const Difference both = campaign.compare(planted);
-  report(both.events() == 1 && both.delayed == 1 && !judge(Kind::kDatapath, both, false, false, false).empty(),
+  report(both.events() == 1 && both.delayed == 1 && !judge(Kind::kDatapath, both, false, false, false, false).empty(),
          "an event changed and a later event sent late are a datapath miss");
   return ok;
 }
@@ -1368,7 +1370,8 @@ int run_campaign(int argc, char** argv) {
     const Result result = campaign.run(injection);
     const Difference difference = campaign.compare(result);
     const std::vector<std::string> found =
-        judge(flop.kind, difference, result.slip_cycle >= 0, result.busy_cycle >= 0, result.error_set != 0);
+        judge(flop.kind, difference, result.slip_cycle >= 0, result.busy_cycle >= 0, result.error_set != 0,
+              result.ready_cycle >= 0);
     std::string causes;
     for (const std::string& cause : found) causes += (causes.empty() ? "" : ", ") + cause;
     int64_t counted = 0;
@@ -1396,6 +1399,7 @@ int run_campaign(int argc, char** argv) {
         text += " " + result.slip + " (golden/flipped) at " + campaign.where(result.slip_cycle) + ";";
       if (result.busy_cycle >= 0)
         text += " " + result.busy + " (golden/flipped) at " + campaign.where(result.busy_cycle) + ";";
+      if (result.ready_cycle >= 0) text += " hit_ready differs at " + campaign.where(result.ready_cycle) + ";";
       if (result.error_set) {
         char set[48];
         snprintf(set, sizeof set, " ERROR bits 0x%" PRIX64 " of the register copies set;", result.error_set);
