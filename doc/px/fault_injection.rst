@@ -96,7 +96,7 @@ Flop classes
 
 The flop list is made by ``dv/fi/flops.py`` from the elaborated tree of
 ``sl_px_top``. A second elaboration with ``SYNTHESIS`` defined marks the
-198 variables that exist only for assertions (``$past`` history, sequence
+214 variables that exist only for assertions (``$past`` history, sequence
 states and reference registers such as the lanes' ``closing_q``), which
 are left out. Every other flop must be public in the model, or the
 campaign stops. Flips are drawn per pool with the weights below and then
@@ -113,8 +113,8 @@ would put nine flips in ten into the macros.
      - Weight
    * - Triplicated
      - Triplicated registers
-     - ``g_copy[k].copy_q`` of every ``sl_tmr_reg`` (34 registers)
-     - 7,293
+     - ``g_copy[k].copy_q`` of every ``sl_tmr_reg`` (38 registers)
+     - 7,389
      - 24
    * -
      - Reset synchronizers
@@ -157,7 +157,7 @@ would put nine flips in ten into the macros.
        ``out_data_o``, the readout's load register, the hit
        memory read control, the RESYNC discard sums, the
        I2C synchronizers and filter skew, the fast-command samples
-     - 585
+     - 589
      - 32
 
 In a macro pool, half of the flips go to a word that the unflipped run
@@ -234,11 +234,12 @@ Results
 -------
 
 ``make px-fi-full BUILD=build PX_FI_JOBS=2`` ran 10,000 flips of each
-stimulus, seed 1, two workers, on the RTL with the triplicated capture load,
-the ``ERROR`` bits set from voted state and the lost-count rule. Both
-unflipped runs passed the harness and every self-test passed. The flips took
-175 s (reference) and 142 s (heavy) after unflipped runs of 27 s and 12 s,
-and the target took 6 min 14 s with the campaign driver rebuilt. In the
+stimulus, seed 1, two workers, on the released RTL (triplicated capture
+load and ``hit_ready``, ``ERROR`` bits set from voted state, the lost-count
+rule and the shared error register). Both unflipped runs passed the harness
+and every self-test passed. The flips took 247 s (reference) and 140 s
+(heavy) after unflipped runs of 31 s and 11 s, and the target took 9 min
+30 s with the model rebuilt on the shared machine. In the
 table, moved counts the flips that moved an intact event to other
 crossings, state left behind the flips whose state still differed from the
 unflipped run at the end of the watch, and counted the flips that raised
@@ -261,7 +262,7 @@ words read later.
      - 0
      - 0
      - 0
-     - 4,810
+     - 4,809
    * - Reset synchronizers
      - 1,701
      - 0
@@ -307,41 +308,38 @@ words read later.
    * - Datapath
      - 6,743
      - 0
-     - 232
-     - 1
-     - 882
-     - 735
+     - 207
+     - 0
+     - 835
+     - 716
 
-There was no miss. No flip moved ``out_strobe`` or ``ts`` or set an
-``ERROR`` bit, no triplicated or ECC flip changed or moved an event or moved
-``busy``, and no datapath flip delayed an event. The regions were reached
-as drawn: 3,013 flips in the first slot, 5,003 around a RESYNC and 11,984
-in the traffic. Of the 2,608 flips whose state still differed at the end of
-the watch, 1,528 were only in macro words that were not read again, and 817
-are in ``held_q`` of the hit input, which is loaded at a RESYNC and read
-only in the cycle after it. Most of the rest are lane FIFO entries, the
-readout's load register and queue code stages that are not used again
-within the watch.
+There was no miss. No flip moved ``out_strobe``, ``ts`` or ``hit_ready``
+or set an ``ERROR`` bit, no triplicated or ECC flip changed or moved an
+event or moved ``busy``, and no datapath flip moved an event. The regions
+were reached as drawn: 3,013 flips in the first slot, 5,003 around a RESYNC
+and 11,984 in the traffic. Of the 2,561 flips whose state still differed at
+the end of the watch, 1,528 were only in macro words that were not read
+again, and 784 are in ``held_q`` of the hit input, which is loaded at a
+RESYNC and read only in the cycle after it. Most of the rest are lane FIFO
+entries, the readout's load register and queue code stages that are not
+used again within the watch.
 
-These datapath flips are worth knowing:
-
-- 229 flips in the readout (195 of them in ``out_data_o``) and two in the
-  timing unit's BX label register changed one event each.
-- A flip of the hit memory's read group (``read_group_q``) dropped one hit
-  word of an event in the heavy stimulus. The 17 events behind it were sent
-  intact but up to a crossing early, which is no delay, so the flip is not
-  a miss.
-- 85 flips in the hit input changed ``hit_ready``, and so the cycle in which
-  a record was taken, and changed no event. 16 flips in slow control
-  changed ``sda_oe``.
+The datapath flips that changed an event changed one each: 175 in the
+output register ``out_data_o``, 25 in the readout's load register, 4 in the
+hit memory's read group register and 3 in the timing unit's BX label
+register. 10 flips of slow control's ``sda_oe_q`` changed ``sda_oe``.
 
 ``make px-fi-ci BUILD=build PX_FI_JOBS=2`` runs 1,000 flips of each
-stimulus. On the same RTL it passed with no miss in 2,000 flips (17 s and
-19 s of flips after unflipped runs of 26 s and 14 s). On the RTL before the
-capture load was triplicated it found 8 misses: seven flips of bit 27 of a
-unit's counter event register set ``ERROR.SKIP_OVERFLOW``, and one flip of
-the capture's load register made one event read 1,025 words and delayed the
-53 events behind it.
+stimulus. On the released RTL it passed with no miss in 2,000 flips (12 s
+and 10 s of flips after unflipped runs of 26 s and 9 s, with the model
+already built). Before the capture load was triplicated it found 8
+misses: seven flips of bit 27 of a unit's counter event register set
+``ERROR.SKIP_OVERFLOW``, and one flip of the capture's load register made
+one event read 1,025 words and delayed the 53 events behind it. A
+``px-fi-full`` run before ``hit_ready`` was triplicated also showed a flip
+of the read group register that dropped a hit word of one event, after
+which the 17 events behind it left up to a crossing early, which is no
+delay.
 
 Running
 -------

@@ -385,9 +385,8 @@ crossings. Failing runs listed in ``dv/px/known_failures.tsv`` are reported
 and do not fail the target.
 
 Measured with ``make px-top-test PX_TOP_JOBS=2`` on seeds 1 to 3 against
-the RTL as it stood when this note was written. The runs took 302 seconds
-after the build on a machine shared with a place-and-route run, and all 91
-passed.
+the RTL as it stood when this note was written. The runs took 257 seconds
+after the build on a machine shared with other builds, and all 91 passed.
 
 .. list-table::
    :header-rows: 1

@@ -255,7 +255,7 @@ unit-to-unit path of the budget sums to 1,365 ps of the 2,270 ps period
 | Unit testbenches | timing, slow control, lanes, count array, BX table, trigger unit, readout and a smoke run of the top pass | pass | `px-unit` |
 | Protocol models | buffer model at five sizes (0.24 to 1.9 million states) and cycle model at two sizes (up to 3.4 million states) pass, and four counterexample runs stop on their expected errors | pass | `model` |
 | Formal proofs | lane pointers, a record written once at its reserved address, every closing count equal to the records accepted for its crossing, queue order, trigger count, free pointer, output strobe (unbounded); lane data (bounded at 40 cycles); a skip entry at the queue head with an entry behind it, reached in step 44 (cover) | pass | `px-formal` |
-| Fault injection | 20,000 flips over the reference load and a trigger-heavy load with skip runs and RESYNC, no miss: no flip moved `out_strobe` or `ts` or set an `ERROR` bit, no triplicated or ECC flip changed or moved an event or moved `busy`, and no datapath flip spoiled more than one event or delayed another; 2,000 in CI, no miss | no miss | `px-fi-full`, `px-fi-ci` |
+| Fault injection | 20,000 flips over the reference load and a trigger-heavy load with skip runs and RESYNC, no miss: no flip moved `out_strobe`, `ts` or `hit_ready` or set an `ERROR` bit, no triplicated or ECC flip changed or moved an event or moved `busy`, and no datapath flip spoiled more than one event or delayed another; 2,000 in CI, no miss | no miss | `px-fi-full`, `px-fi-ci` |
 | RTL line and branch coverage | 97.6% of lines and 97.6% of branches | 90%, every cover point | `px-coverage` |
 | Planted test bugs | 30 rows: 24 killed by their unit tests, 3 proved equivalent, 2 waived with their reasons, 1 open (M25) | 30, at most two waived | `px-mutants` (missed, see known issues) |
 | Worst setup slack, ASAP7 slow corner, synthesized netlist | +1,173 ps at 3,125 ps (the readout's first read from the trigger queue's head) | positive | `px-synth` |
@@ -410,10 +410,10 @@ by reasoning, or a part not yet built.
   on the loaded machine and the final form of the target has not run end
   to end, so `px-mutants` is not part of CI.
 - The hit memory's read-valid and bank-select flops are single copies, so a
-  flip spoils one read. In `px-fi-full` one flip of the read group register
-  (`read_group_q`) dropped a hit word of one event, and the 17 events behind
-  it left up to a crossing early, which the upset rule allows because none
-  was delayed.
+  flip spoils one read. In a `px-fi-full` run before `hit_ready` was
+  triplicated, one flip of the read group register (`read_group_q`) dropped
+  a hit word of one event, and the 17 events behind it left up to a
+  crossing early, which the upset rule allows because none was delayed.
 - The closing pointer against the reservation pointer is not proved. Each
   closing is proved to move it past exactly the records accepted for its
   crossing, but the relation between the two pointers needs the sum over
