@@ -1217,9 +1217,9 @@ go in ``dv/px/mutants/waivers.tsv``, which is empty.
    * - Killed by a check added for the survivor
      - 2 (M06, M30)
    * - Proved equivalent
-     - 6 (M04, M07, M11, M17, M23, M25)
-   * - Waived
-     - none
+     - 5 (M04, M07, M17, M23, M25)
+   * - Proved only with the input copies alike, counted as waived
+     - 1 (M11)
 
 M06 and M30 raise the TMR mismatch event of the trigger unit and of the
 readout in every counted cycle, which breaks the rule of the Counters
@@ -1259,7 +1259,9 @@ the sequencer alike. The mutant can change the voted pop when two input
 copies are upset in different ways in one cycle (two copies request a
 record with different size limits while the third makes no request). The
 rules of the Upsets section of the interface specification cover one flip
-at a time, and with one copy upset the voted bit is the same.
+at a time. With one copy upset we expect the voted bit to be the same,
+but the proof does not cover it, so M11 counts as one of the two waivers
+that the requirements allow.
 
 Run time and CI
 ~~~~~~~~~~~~~~~

@@ -258,7 +258,7 @@ unit-to-unit path of the budget sums to 1,365 ps of the 2,270 ps period
 | Formal proofs | lane pointers, a record written once at its reserved address, every closing count equal to the records accepted for its crossing, queue order, trigger count, free pointer, output strobe (unbounded); lane data (bounded at 40 cycles); a skip entry at the queue head with an entry behind it, reached in step 44 (cover) | pass | `px-formal` |
 | Fault injection | 20,000 flips over the reference load and a trigger-heavy load with skip runs and RESYNC, no miss: no flip moved `out_strobe`, `ts` or `hit_ready` or set an `ERROR` bit, no triplicated or ECC flip changed or moved an event or moved `busy`, and no datapath flip spoiled more than one event or delayed another; 2,000 in CI, no miss | no miss | `px-fi-full`, `px-fi-ci` |
 | RTL line and branch coverage | 97.6% of lines and 97.6% of branches | 90%, every cover point | `px-coverage` |
-| Planted test bugs | 30 rows: 24 killed by their unit tests, 6 proved equivalent, none waived | 30, at most two waived | `px-mutants` |
+| Planted test bugs | 30 rows: 24 killed by their unit tests, 5 proved equivalent, and M11 proved only with its input copies alike, which we count as one waiver | 30, at most two waived | `px-mutants` |
 | Worst setup slack, ASAP7 slow corner, synthesized netlist | +1,173 ps at 3,125 ps (the readout's first read from the trigger queue's head) | positive | `px-synth` |
 | Worst hold slack, same netlist | -18.9 ps, only at the two I2C synchronizer flops fed straight from input pins | positive | `px-synth` |
 | Area after synthesis | 26,458 µm² with the 19 memory macros, 124,785 cells | | `px-synth` |
@@ -408,10 +408,12 @@ by reasoning, or a part not yet built.
   this machine while a place-and-route run and other builds shared it, and
   CI gives it four. Spread over eight cores it would add about 7 to 8
   minutes to an idle CI run, which is an estimate.
-- The proof of M11 (`flight_last` of the readout sequencer) holds with the
-  three copies of the sequencer's inputs alike. With two copies upset in
-  different ways in one cycle the mutant can change the voted pop, which
-  the upset rules of the specification do not cover.
+- The proof of M11 (`flight_last` of the readout sequencer) holds only with
+  the three copies of the sequencer's inputs alike, that is without an
+  upset, so we count M11 as a waiver. With two copies upset in different
+  ways in one cycle the mutant can change the voted pop, which the upset
+  rules of the specification do not cover, and the case of one upset copy
+  is argued, not proved.
 - The hit memory's read-valid and bank-select flops are single copies, so a
   flip spoils one read. In a `px-fi-full` run before `hit_ready` was
   triplicated, one flip of the read group register (`read_group_q`) dropped
