@@ -1205,7 +1205,9 @@ for a kill. It then runs every row, hands each survivor that is not waived
 to the Yosys equivalence check of ``dv/mutants/prove.py``, and fails on any
 row that ends neither killed, proved nor waived. The claims, with their
 reasons, are listed in ``dv/px/mutants/equivalent.tsv``, and waivers would
-go in ``dv/px/mutants/waivers.tsv``, which is empty.
+go in ``dv/px/mutants/waivers.tsv``, which is empty. M11 stays in
+``equivalent.tsv`` so that its proof with the input copies alike runs in
+every ``px-mutants`` run.
 
 .. list-table::
    :header-rows: 1
