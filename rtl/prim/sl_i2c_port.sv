@@ -10,13 +10,12 @@ module sl_i2c_port
 ) (
     input  logic           clk_i,
     input  logic     [2:0] rst_ni,
-    input  logic           rst_vote_ni,
     input  logic           scl_i,
     input  logic           sda_i,
-    input  logic     [2:0] addr_i,       // strap pins
+    input  logic     [2:0] addr_i,     // strap pins
     output reg_req_t       req_o,
     input  reg_rsp_t       rsp_i,
-    output logic           pull_o,       // pull SDA low
+    output logic           pull_o,     // pull SDA low
     output logic           mismatch_o
 );
 
@@ -41,6 +40,8 @@ module sl_i2c_port
   // Each line goes through three synchronizers and three spike filters. A
   // flip in one chain during an edge moves only that chain's filtered edge,
   // so the voted SCL and SDA keep their order and the SDA skew still holds.
+  // Each chain's synchronizer takes its own reset copy, because synthesis
+  // merges three equal flop chains on one reset net into one.
   for (genvar k = 0; k < 3; k++) begin : g_chain
     logic [1:0] pins;
     logic scl_level;
@@ -55,7 +56,7 @@ module sl_i2c_port
         .RESET_VALUE(2'b11)
     ) u_sync (
         .clk_i (clk_i),
-        .rst_ni(rst_vote_ni),
+        .rst_ni(rst_ni[k]),
         .d_i   ({scl_i, sda_i}),
         .q_o   (pins)
     );

@@ -55,16 +55,15 @@ module sl_px_slow_ctrl
       .SDA_SKEW (SdaSkew),
       .ADDR_HIGH(I2cAddrHigh)
   ) u_i2c (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .rst_vote_ni(rst_vote_ni),
-      .scl_i      (scl_i),
-      .sda_i      (sda_i),
-      .addr_i     (i2c_addr_i),
-      .req_o      (req),
-      .rsp_i      (rsp),
-      .pull_o     (pull),
-      .mismatch_o (mismatch[0])
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .scl_i     (scl_i),
+      .sda_i     (sda_i),
+      .addr_i    (i2c_addr_i),
+      .req_o     (req),
+      .rsp_i     (rsp),
+      .pull_o    (pull),
+      .mismatch_o(mismatch[0])
   );
 
   // REGISTER FILE
