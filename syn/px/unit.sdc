@@ -26,14 +26,14 @@ set port_budget {
   {sl_px_timing     bx_o              out  321    0  "sl_px_slow_ctrl.bx_i"}
   {sl_px_timing     cfg_refused_o     out   65    0  "sl_px_slow_ctrl.cfg_refused_i"}
   {sl_px_timing     close_bx_o        out  659  -50  "sl_px_bx_table.close_bx_i"}
-  {sl_px_timing     close_o           out  538  -20  "sl_px_hit_in.close_i sl_px_bx_table.close_i"}
+  {sl_px_timing     close_o           out  573  -20  "sl_px_hit_in.close_i sl_px_bx_table.close_i"}
   {sl_px_timing     cmd_o             out 1025  -12  "sl_px_hit_in.cmd_i sl_px_bx_table.cmd_i sl_px_trigger.cmd_i sl_px_readout.cmd_i"}
   {sl_px_timing     event_count_o     out  314    0  "sl_px_slow_ctrl.event_count_i"}
   {sl_px_timing     evt_o             out  725    0  "sl_px_slow_ctrl.evt_i"}
   {sl_px_timing     orbit_o           out  320    0  "sl_px_slow_ctrl.orbit_i"}
   {sl_px_timing     rcfg_o            out 1086  -13  "sl_px_hit_in.rcfg_i sl_px_bx_table.rcfg_i sl_px_trigger.rcfg_i sl_px_readout.rcfg_i sl_px_slow_ctrl.rcfg_i"}
   {sl_px_timing     running_o         out  267    0  "sl_px_slow_ctrl.running_i"}
-  {sl_px_timing     tick_o            out 1156   -1  "sl_px_hit_in.tick_i sl_px_hit_mem.tick_i sl_px_bx_table.tick_i sl_px_trigger.tick_i sl_px_readout.tick_i"}
+  {sl_px_timing     tick_o            out 1181   -1  "sl_px_hit_in.tick_i sl_px_hit_mem.tick_i sl_px_bx_table.tick_i sl_px_trigger.tick_i sl_px_readout.tick_i"}
   {sl_px_timing     trig_o            out  767    0  "sl_px_trigger.trig_i"}
   {sl_px_timing     ts_o              out  938    0  "pin ts, 30% of the period"}
   {sl_px_hit_in     close_i           in   492   58  "sl_px_timing.close_o"}
@@ -51,7 +51,7 @@ set port_budget {
   {sl_px_hit_in     hit_ready_o       out  938    0  "pin hit_ready, 30% of the period"}
   {sl_px_hit_in     mem_wr_o          out  350  -50  "sl_px_hit_mem.mem_wr_i"}
   {sl_px_hit_mem    mem_rd_req_i      in  1587   45  "sl_px_readout.mem_rd_req_o"}
-  {sl_px_hit_mem    mem_wr_i          in   538   43  "sl_px_hit_in.mem_wr_o"}
+  {sl_px_hit_mem    mem_wr_i          in   519   43  "sl_px_hit_in.mem_wr_o"}
   {sl_px_hit_mem    rst_ni            in   108   44  "sl_rst_gen.rst_no"}
   {sl_px_hit_mem    rst_vote_ni       in   142   59  "sl_rst_gen.rst_vote_no"}
   {sl_px_hit_mem    tick_i            in   188   58  "sl_px_timing.tick_o"}
@@ -60,7 +60,7 @@ set port_budget {
   {sl_px_bx_table   close_bx_i        in   100   43  "sl_px_timing.close_bx_o"}
   {sl_px_bx_table   close_i           in   492   58  "sl_px_timing.close_o"}
   {sl_px_bx_table   cmd_i             in   143   54  "sl_px_timing.cmd_o"}
-  {sl_px_bx_table   counts_i          in   763   58  "sl_px_hit_in.counts_o"}
+  {sl_px_bx_table   counts_i          in   751   55  "sl_px_hit_in.counts_o"}
   {sl_px_bx_table   rcfg_i            in   172   58  "sl_px_timing.rcfg_o"}
   {sl_px_bx_table   row_req_i         in   751   39  "sl_px_trigger.row_req_o"}
   {sl_px_bx_table   rst_ni            in   108   44  "sl_rst_gen.rst_no"}
@@ -81,7 +81,7 @@ set port_budget {
   {sl_px_trigger    busy_o            out  938    0  "sl_px_slow_ctrl.busy_i and pin busy"}
   {sl_px_trigger    discard_o         out  598    0  "sl_px_slow_ctrl.discard_entries_i"}
   {sl_px_trigger    evt_o             out  725    0  "sl_px_slow_ctrl.evt_i"}
-  {sl_px_trigger    free_o            out  876    0  "sl_px_hit_in.free_i"}
+  {sl_px_trigger    free_o            out  832    0  "sl_px_hit_in.free_i"}
   {sl_px_trigger    head_o            out 1247    0  "sl_px_readout.head_i"}
   {sl_px_trigger    head_valid_o      out  963    0  "sl_px_readout.head_valid_i"}
   {sl_px_trigger    level_o           out  291    0  "sl_px_slow_ctrl.queue_level_i"}
