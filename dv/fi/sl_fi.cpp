@@ -741,7 +741,8 @@ std::vector<Area> target_areas(const Plan& plan) {
   const CommitRecord& rec = plan.commit;
   auto cycles = [](int first, int last) { return std::make_pair(int64_t(first) * kSlotCycles, int64_t(last + 1) * kSlotCycles); };
   areas.push_back({"commit state, commit pending",
-                   {"sl_top.u_timing.u_commit.", "sl_top.u_slow.u_regfile.u_commit.", "sl_top.u_slow.u_regfile.u_ctrl."},
+                   {"sl_top.u_timing.u_commit.", "sl_top.u_slow.u_regfile.u_commit.", "sl_top.u_slow.u_regfile.u_ctrl.",
+                    "sl_top.u_slow.u_regfile.u_error."},
                    {cycles(rec.landed_lo, rec.pending_end_hi)}});
   areas.push_back({"loader and weight bus, loading",
                    {"sl_top.u_store.u_loader.", "sl_top.u_store.u_bus.", "sl_top.u_store.u_port.", "sl_top.u_store.u_win."},
@@ -751,10 +752,9 @@ std::vector<Area> target_areas(const Plan& plan) {
                    {"sl_top.u_timing.u_commit.u_tcfg.", "sl_top.u_frame.u_active.", "sl_top.u_frame.u_switch.",
                     "sl_top.u_mac.u_cfg.", "sl_top.u_mac.u_switch.", "sl_top.u_norm.u_scale.", "sl_top.u_store.u_active."},
                    {cycles(rec.boundary - 2, rec.first + 1)}});
-  areas.push_back({"I2C target, transfers", {"sl_top.u_slow.u_target."}, plan.transfers});
+  areas.push_back({"I2C target, transfers", {"sl_top.u_slow.u_i2c.u_target."}, plan.transfers});
   areas.push_back({"I2C filters and register file, transfers",
-                   {"sl_top.u_slow.u_scl_filter.", "sl_top.u_slow.u_sda_filter.", "sl_top.u_slow.u_sync.",
-                    "sl_top.u_slow.u_regfile."},
+                   {"sl_top.u_slow.u_i2c.g_chain[", "sl_top.u_slow.u_regfile."},
                    plan.transfers});
   return areas;
 }
