@@ -1261,8 +1261,8 @@ sequential cell models of ``dv/gl``, and runs one test from random initial
 state (``smoke`` on seed 1 unless ``PX_GL_TEST`` and ``PX_GL_SEED`` say
 otherwise). The run is scored exactly as an RTL run.
 
-The netlist was synthesized from the RTL at commit 0113a42 (125,262 cells,
-+1,203 ps of setup slack with ideal clocks).
+The netlist was synthesized from the RTL at commit 7809b44 (124,962 cells,
++1,225 ps of setup slack with ideal clocks).
 
 .. list-table::
    :header-rows: 1
@@ -1273,15 +1273,15 @@ The netlist was synthesized from the RTL at commit 0113a42 (125,262 cells,
    * - ``px-gl-xstart``
      - Every output known and as expected in all 553 cycles from the second
        cycle of reset to the end of crossing 63, 63 strobes and four
-       ``NO_DATA`` events (8 event words). Compiled in 18 s, ran in 85 s.
+       ``NO_DATA`` events (8 event words). Compiled in 11 s, ran in 56 s.
      - every control output known from the end of reset on
    * - ``px-gl-top``
      - ``smoke`` passes on seeds 1, 2 and 3 (``PX_GL_SEED``). The runs
        compared 27, 30 and 37 events with 155, 222 and 225 hit words,
-       ``busy`` in 450,440 cycles and every counter read, and took 126,
-       107 and 110 s on the loaded machine.
+       ``busy`` in 450,440 cycles and every counter read, and took 81,
+       83 and 84 s.
      - pass
 
-Verilating the netlist took 254 s and compiling the model 131 s at two
+Verilating the netlist took 151 s and compiling the model 72 s at two
 jobs. No other top-level test and no upset run have been run on the
 netlist, and no netlist after layout exists yet.

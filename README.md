@@ -259,16 +259,16 @@ unit-to-unit path of the budget sums to 1,365 ps of the 2,270 ps period
 | Fault injection | 20,000 flips over the reference load and a trigger-heavy load with skip runs and RESYNC, no miss: no flip moved `out_strobe` or `ts` or set an `ERROR` bit, no triplicated or ECC flip changed or moved an event or moved `busy`, and no datapath flip spoiled more than one event or delayed another; 2,000 in CI, no miss | no miss | `px-fi-full`, `px-fi-ci` |
 | RTL line and branch coverage | 97.6% of lines and 97.6% of branches | 90%, every cover point | `px-coverage` |
 | Planted test bugs | 30 rows: 24 killed by their unit tests, 3 proved equivalent, 2 waived with their reasons, 1 open (M25) | 30, at most two waived | `px-mutants` (missed, see known issues) |
-| Worst setup slack, ASAP7 slow corner, synthesized netlist | +1,203 ps at 3,125 ps (from the trigger queue's head into the readout's output FIFO) | positive | `px-synth` |
+| Worst setup slack, ASAP7 slow corner, synthesized netlist | +1,225 ps at 3,125 ps (the readout's first read from the trigger queue's head) | positive | `px-synth` |
 | Worst hold slack, same netlist | -18.9 ps, only at the two I2C synchronizer flops fed straight from input pins | positive | `px-synth` |
-| Area after synthesis | 26,493 µm² with the 19 memory macros, 125,262 cells | | `px-synth` |
+| Area after synthesis | 26,523 µm² with the 19 memory macros, 124,962 cells | | `px-synth` |
 | Netlist from X in Icarus | `out_strobe`, `busy`, `ts`, `hit_ready`, `sda_oe` and `out_data` known and as expected in all 553 cycles from the second cycle of reset to the end of 64 crossings, with four `NO_DATA` events sent | every control output known from the end of reset on | `px-gl-xstart` |
-| Harness test on the netlist | `smoke` passes on seeds 1, 2 and 3, with 27, 30 and 37 events and 155, 222 and 225 hit words as the model predicts and `busy` as predicted in 450,440 cycles per seed, in 107 to 126 s | pass | `px-gl-top` |
+| Harness test on the netlist | `smoke` passes on seeds 1, 2 and 3, with 27, 30 and 37 events and 155, 222 and 225 hit words as the model predicts and `busy` as predicted in 450,440 cycles per seed, in 81 to 84 s | pass | `px-gl-top` |
 | Unit port budget | worst unit-to-unit path 2,216 ps of 3,125 ps, from the trigger queue's head through the readout to the hit memory's read request | within the period | `px-pnr-budget` |
 | Layout at 320 MHz | not run (see known issues) | routed, clean, no negative slack | `px-pnr` |
 
 The synthesis and gate-level figures come from one `make px-synth` netlist
-of the RTL at commit 0113a42. Timing after synthesis uses ideal clocks and
+of the RTL at commit 7809b44. Timing after synthesis uses ideal clocks and
 no wires.
 
 Place and route runs unit by unit (`make px-pnr`, outside CI, one unit at a
@@ -299,6 +299,8 @@ counts from the flow's synthesis (`px-pnr-sizes`) are:
 | `sl_px_slow_ctrl` | 17,450 | 2,751 | full size |
 
 These counts and the port budget come from the RTL at commit 0113a42.
+The I2C port, slot phase search and error flags shared with the
+autoencoder since then have not been measured at unit level.
 
 ## Known issues
 
@@ -401,8 +403,13 @@ by reasoning, or a part not yet built.
 - The hit input unit is laid out with 4 lanes, so its shared inputs drive
   half the load of the full unit and the other four lanes are taken to lay
   out as the first four do.
-- The gate-level runs used the netlist of the RTL at commit 0113a42, ran
+- The gate-level runs used the netlist of the RTL at commit 7809b44, ran
   `smoke` only, and are not part of CI.
+- Synthesis merges the three I2C synchronizer chains of `sl_i2c_port`,
+  which share their input and reset, so the `px-synth` netlist of commit
+  7809b44 holds only the flops of `g_chain[2]` and one flip there reaches
+  all three spike filters. The flow keeps only the reset synchronizers
+  apart (`syn/keep.tcl`).
 - `px-mutants` fails on one row. M25 (a loop bound of the hit memory's slot
   vote) survives its test and is believed equivalent, but its proof
   flattens the 16 hit-memory macros into flops and had not closed after 10
