@@ -119,11 +119,11 @@ make ci
 
 It runs, for each block, lint (Verilator `-Wall`, slang and the Verible
 format check), elaboration checks in Yosys, the register-header checks, the
-unit and top-level tests, the formal proofs, coverage and the CI share of
-the fault injection, and for Shoreline-AE also the check that the
-reciprocal table and the encoder test cases equal their generators' output,
-the encoder check against onnxruntime and the planted-bug (mutant) runs.
-The parts run side by side in seven lanes, and each part's log lands in
+unit and top-level tests, the formal proofs, coverage, the CI share of the
+fault injection and the planted-bug (mutant) runs, and for Shoreline-AE also
+the check that the reciprocal table and the encoder test cases equal their
+generators' output and the encoder check against onnxruntime. The parts run
+side by side in eight lanes, and each part's log lands in
 `build/parts`. Every random top-level test runs on three fixed seeds.
 
 Outside CI:
@@ -136,9 +136,9 @@ Outside CI:
   `gl-upset` simulate the synthesized netlist.
 - Shoreline-PX: `make model` model-checks the buffer protocol with Murphi
   (it installs the Debian package rumur), `make px-fi-full` runs 20,000
-  flips, `make px-mutants` runs the planted test bugs, `make px-synth`
-  synthesizes the block for ASAP7, `make px-pnr` lays out its units, and
-  `make px-gl-xstart` and `px-gl-top` simulate the synthesized netlist.
+  flips, `make px-synth` synthesizes the block for ASAP7, `make px-pnr`
+  lays out its units, and `make px-gl-xstart` and `px-gl-top` simulate the
+  synthesized netlist.
 
 The tools are Verilator 5, slang, Yosys with `read_slang`, SymbiYosys,
 rumur, OpenROAD-flow-scripts for synthesis and layout, Icarus Verilog for the
@@ -178,7 +178,7 @@ each one is named with it.
 
 | Result | Measured | Target | Make target |
 | --- | --- | --- | --- |
-| Frame timing | every frame of every top-level test, 85 runs over three seeds, in cycle 0 of crossing `t + L`, `out_strobe` once per 11 cycles, zero cycles of deviation | zero deviation | `top-test` |
+| Frame timing | every frame of every top-level test, 86 runs (three seeds, and `smoke` on seed 7 as well), in cycle 0 of crossing `t + L`, `out_strobe` once per 11 cycles, zero cycles of deviation | zero deviation | `top-test` |
 | Fixed depth `P` | 5 crossings (`uc1_l8_a3` runs at `L = 8`, `A = 3`) | 5 or fewer | `top-test` |
 | Multiplier utilization | 2,400 products in 2,464 lane-cycles (97.4%) | 97.4% | `unit-mac` |
 | Feature before rounding against `x_c * 2^k / S`, every code, scale and mantissa | within 0.0694 LSB; features within 0.5643 LSB | 0.08 LSB, 0.58 LSB | `unit-norm` |
@@ -256,9 +256,9 @@ unit-to-unit path of the budget sums to 1,365 ps of the 2,270 ps period
 | Unit testbenches | timing, slow control, lanes, count array, BX table, trigger unit, readout and a smoke run of the top pass | pass | `px-unit` |
 | Protocol models | buffer model at five sizes (0.24 to 1.9 million states) and cycle model at two sizes (up to 3.4 million states) pass, and four counterexample runs stop on their expected errors | pass | `model` |
 | Formal proofs | lane pointers, a record written once at its reserved address, every closing count equal to the records accepted for its crossing, queue order, trigger count, free pointer, output strobe (unbounded); lane data (bounded at 40 cycles); a skip entry at the queue head with an entry behind it, reached in step 44 (cover) | pass | `px-formal` |
-| Fault injection | 20,000 flips over the reference load and a trigger-heavy load with skip runs and RESYNC, no miss: no flip moved `out_strobe` or `ts` or set an `ERROR` bit, no triplicated or ECC flip changed or moved an event or moved `busy`, and no datapath flip spoiled more than one event or delayed another; 2,000 in CI, no miss | no miss | `px-fi-full`, `px-fi-ci` |
+| Fault injection | 20,000 flips over the reference load and a trigger-heavy load with skip runs and RESYNC, no miss: no flip moved `out_strobe`, `ts` or `hit_ready` or set an `ERROR` bit, no triplicated or ECC flip changed or moved an event or moved `busy`, and no datapath flip spoiled more than one event or delayed another; 2,000 in CI, no miss | no miss | `px-fi-full`, `px-fi-ci` |
 | RTL line and branch coverage | 97.6% of lines and 97.6% of branches | 90%, every cover point | `px-coverage` |
-| Planted test bugs | 30 rows: 24 killed by their unit tests, 3 proved equivalent, 2 waived with their reasons, 1 open (M25) | 30, at most two waived | `px-mutants` (missed, see known issues) |
+| Planted test bugs | 30 rows: 24 killed by their unit tests, 5 proved equivalent, and M11 proved only with its input copies alike, which we count as one waiver | 30, at most two waived | `px-mutants` |
 | Worst setup slack, ASAP7 slow corner, synthesized netlist | +1,225 ps at 3,125 ps (the readout's first read from the trigger queue's head) | positive | `px-synth` |
 | Worst hold slack, same netlist | -18.9 ps, only at the two I2C synchronizer flops fed straight from input pins | positive | `px-synth` |
 | Area after synthesis | 26,523 µm² with the 19 memory macros, 124,962 cells | | `px-synth` |
@@ -410,18 +410,24 @@ by reasoning, or a part not yet built.
   7809b44 holds only the flops of `g_chain[2]` and one flip there reaches
   all three spike filters. The flow keeps only the reset synchronizers
   apart (`syn/keep.tcl`).
-- `px-mutants` fails on one row. M25 (a loop bound of the hit memory's slot
-  vote) survives its test and is believed equivalent, but its proof
-  flattens the 16 hit-memory macros into flops and had not closed after 10
-  minutes, and both waivers are used (M04, M11). Black-boxing the macros in
-  the proof would likely settle M25 and M04. The test phase took 57 minutes
-  on the loaded machine and the final form of the target has not run end
-  to end, so `px-mutants` is not part of CI.
+- `px-mutants` joined CI as a lane of its own after the last full
+  `.ci/run`, so the 18.4 minutes of that run do not include it, and a full
+  `.ci/run` with it has not run. The target alone took 29.9 and 42.3
+  minutes (52 and 64 CPU minutes) in two runs with three rows at a time on
+  this machine while a place-and-route run and other builds shared it, and
+  CI gives it four. Spread over eight cores it would add about 7 to 8
+  minutes to an idle CI run, which is an estimate.
+- The proof of M11 (`flight_last` of the readout sequencer) holds only with
+  the three copies of the sequencer's inputs alike, that is without an
+  upset, so we count M11 as a waiver. With two copies upset in different
+  ways in one cycle the mutant can change the voted pop, which the upset
+  rules of the specification do not cover, and the case of one upset copy
+  is argued, not proved.
 - The hit memory's read-valid and bank-select flops are single copies, so a
-  flip spoils one read. In `px-fi-full` one flip of the read group register
-  (`read_group_q`) dropped a hit word of one event, and the 17 events behind
-  it left up to a crossing early, which the upset rule allows because none
-  was delayed.
+  flip spoils one read. In a `px-fi-full` run before `hit_ready` was
+  triplicated, one flip of the read group register (`read_group_q`) dropped
+  a hit word of one event, and the 17 events behind it left up to a
+  crossing early, which the upset rule allows because none was delayed.
 - The closing pointer against the reservation pointer is not proved. Each
   closing is proved to move it past exactly the records accepted for its
   crossing, but the relation between the two pointers needs the sum over
