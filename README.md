@@ -150,7 +150,8 @@ onnxruntime (installed by `.ci/run`).
 Of the seven units, `sl_timing`, `sl_weight_store`, `sl_frame_builder` and
 `sl_unpack_norm` have passed `make pnr`, the store on its RTL before the
 repair-bank fix. `sl_link_align`, `sl_mac_array` and `sl_slow_ctrl` have
-not.
+not. `sl_timing` was laid out again on the RTL with the shared slot-phase
+primitive.
 
 Release 1.0 has every feature listed above, and no known data corruption or
 hang. For it we ran, on this machine:
@@ -193,7 +194,7 @@ each one is named with it.
 | Netlist from X in Icarus | `out_strobe`, `sda_oe` and the status bits known in all 660 cycles of the first 60 crossings, 168 of them after the SRAM initialization | every control output known | `gl-xstart` |
 | Harness test on the netlist | `smoke` passes, weights committed and every frame equal to the model's, in 377 s | pass | `gl-top` |
 | Single flips into the netlist's triplicated copies | 300 flips into all 45 triplicated registers (260 flops), no frame slipped or wrong | no miss, at least 300 flips | `gl-upset` |
-| Layout of `sl_timing` (full size) | 6,666 of 6,666 nets routed, 0 DRC, setup +797.9 ps (WC) and +982.6 ps (BC), hold +27.9 ps (WC) and +19.4 ps (BC), 858.2 µm², 6,651 cells | routed, clean, no negative slack | `pnr-sl_timing` |
+| Layout of `sl_timing` (full size) | 6,640 of 6,640 nets routed, 0 DRC, setup +792.8 ps (WC) and +994.0 ps (BC), hold +26.3 ps (WC) and +19.3 ps (BC), 857.7 µm², 6,627 cells, in 11 min on 8 threads | routed, clean, no negative slack | `pnr-sl_timing` |
 | Layout of `sl_weight_store` (full size, with its fakeram macros) | 5,724 of 5,724 nets routed, 0 DRC, setup +470.6 ps (WC) and +1,355.4 ps (BC), hold +23.4 ps (WC) and +10.9 ps (BC), 2,384.1 µm², 5,532 cells | routed, clean, no negative slack | `pnr-sl_weight_store` |
 | Layout of `sl_frame_builder` (full size) | 40,100 of 40,100 nets routed, 0 DRC, setup +618.5 ps (WC) and +1,225.0 ps (BC), hold +42.7 ps (WC) and +32.7 ps (BC), 5,597.9 µm², 39,537 cells, in 2 h 23 min on 8 threads | routed, clean, no negative slack | `pnr-sl_frame_builder` |
 | Layout of `sl_unpack_norm` (full size) | 22,216 of 22,216 nets routed, 0 DRC, setup +1,055.1 ps (WC) and +1,608.9 ps (BC), hold +21.7 ps (WC) and +28.1 ps (BC), 2,884.1 µm², 21,887 cells, in 1 h 36 min on 8 threads | routed, clean, no negative slack | `pnr-sl_unpack_norm` |
@@ -321,8 +322,9 @@ by reasoning, or a part not yet built.
   Scales of 9 and 10 reach 98.23% and 100% only by clamping a feature on
   11.7% and 37.5% of the crossings. The other four cases reach 99.10%
   (`narrow_core`) to 100%.
-- Place and route is signed off for `sl_timing`, `sl_frame_builder` and
-  `sl_unpack_norm` (released RTL) and `sl_weight_store` (RTL before the
+- Place and route is signed off for `sl_timing` (current RTL),
+  `sl_frame_builder` and `sl_unpack_norm` (RTL of the previous release,
+  which is unchanged in both units) and `sl_weight_store` (RTL before the
   repair-bank fix, which adds one triplicated flop and a bank select on the
   repair address, so the store must be laid out again). `sl_frame_builder`
   and `sl_unpack_norm` passed on their third attempts, each run alone with
@@ -342,7 +344,12 @@ by reasoning, or a part not yet built.
     violations) to free memory for CI.
   - `sl_slow_ctrl`: the first attempt was stopped in detailed routing after
     more than an hour. The second passed global routing at +1,045.2 ps and
-    was stopped at 50% of the first pass (1,674 open violations).
+    was stopped at 50% of the first pass (1,674 open violations). The
+    third, alone on eight threads on the RTL before the shared I2C port,
+    passed global routing at +1,045.2 ps and was stopped at 80% of the
+    first detailed-routing pass (4,755 open violations, 9.0 GB), because
+    the unit's RTL had changed to three voted I2C pin chains and the layout
+    would not have ended before CI. It must be laid out on the current RTL.
   The five input-pin hold violations of synthesis sit in `sl_link_align` and
   `sl_slow_ctrl`, so they are not yet shown closed by layout.
 - The two commit proofs rest on about 120 invariants in their harnesses
