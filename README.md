@@ -330,8 +330,9 @@ by reasoning, or a part not yet built.
   and `sl_unpack_norm` passed on their third attempts, each run alone with
   all eight threads, where detailed routing converged to 0 violations in
   seven passes (from 8,629 and 6,165, at a peak of 13.6 GB and 9.0 GB). The
-  other three units are not signed off after two attempts each and have not
-  had their third, one-at-a-time attempt yet. No failing timing path was
+  other three units are not signed off. `sl_mac_array` and `sl_link_align`
+  have not had their third, one-at-a-time attempt yet, and the third of
+  `sl_slow_ctrl` was stopped as below. No failing timing path was
   found. Every second attempt passed CTS and global routing with positive
   WC setup slack, and the misses are run time and memory in detailed
   routing (7 to 9 GB and over 45 minutes per unit at two threads):
