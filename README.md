@@ -413,11 +413,13 @@ by reasoning, or a part not yet built.
   out as the first four do.
 - The gate-level runs used the netlist of the RTL at commit 7809b44, ran
   `smoke` only, and are not part of CI.
-- Synthesis merges the three I2C synchronizer chains of `sl_i2c_port`,
-  which share their input and reset, so the `px-synth` netlist of commit
-  7809b44 holds only the flops of `g_chain[2]` and one flip there reaches
-  all three spike filters. The flow keeps only the reset synchronizers
-  apart (`syn/keep.tcl`).
+- Synthesis merged the three I2C synchronizer chains of `sl_i2c_port`,
+  which then shared their input and reset, so the `px-synth` netlist of
+  commit 7809b44 held only the flops of `g_chain[2]`, and one flip there
+  reached all three spike filters. Each chain's synchronizer now takes its
+  own reset copy, so the chains can no longer be merged. The gate-level
+  figures above are from that earlier netlist, and neither block has been
+  synthesized since the change.
 - `px-mutants` joined CI as a lane of its own after the last full
   `.ci/run`, so the 18.4 minutes of that run do not include it, and a full
   `.ci/run` with it has not run. The target alone took 29.9 and 42.3
