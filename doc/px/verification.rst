@@ -761,9 +761,8 @@ the register accesses of the tests reach them.
 Results
 ~~~~~~~
 
-Measured with ``make px-coverage`` against the RTL and tests as they stood
-when this note was written. All 22 runs passed, and the target took 6.5
-minutes on a shared machine at a load of about 20.
+Measured with ``make px-coverage`` on the final RTL and tests of this
+release. All 32 runs passed, on a machine shared with other builds.
 
 .. list-table::
    :header-rows: 1
@@ -772,44 +771,44 @@ minutes on a shared machine at a load of about 20.
      - Lines
      - Branches
    * - Timing
-     - 67 of 67, 100%
-     - 30 of 30, 100%
+     - 57 of 57, 100%
+     - 24 of 24, 100%
    * - Hit input
-     - 105 of 105, 100%
-     - 42 of 42, 100%
+     - 103 of 103, 100%
+     - 44 of 44, 100%
    * - Hit memory
      - 28 of 28, 100%
      - 8 of 8, 100%
    * - BX table
-     - 32 of 32, 100%
-     - 6 of 6, 100%
+     - 37 of 37, 100%
+     - 8 of 8, 100%
    * - Trigger
-     - 220 of 223, 98.7%
-     - 77 of 80, 96.2%
+     - 213 of 215, 99.1%
+     - 70 of 72, 97.2%
    * - Readout
      - 154 of 154, 100%
      - 62 of 62, 100%
    * - Slow control
-     - 103 of 118, 87.3%
-     - 36 of 40, 90.0%
+     - 100 of 115, 87.0%
+     - 34 of 38, 89.5%
    * - Primitives
-     - 122 of 124, 98.4%
-     - 24 of 24, 100%
+     - 144 of 146, 98.6%
+     - 32 of 32, 100%
    * - Total
-     - 831 of 851, 97.6%
-     - 285 of 292, 97.6%
+     - 836 of 855, 97.8%
+     - 282 of 288, 97.9%
 
-52 of the 53 cover points were hit, so the target fails. The saturated
-counter is hit only by the ``slow`` testbench, and the poisoned write of a
-lane FIFO double error only by the ``lane`` testbench.
+All 53 cover points were hit. The saturated counter is hit only by the
+``slow`` testbench, and the poisoned write of a lane FIFO double error only
+by the ``lane`` testbench.
 
 Coverage holes
 ~~~~~~~~~~~~~~
 
-- No test sends a RESYNC while skip runs wait in the skip FIFO, which
-  counter 44 adds (``c_resync_drops_runs``). A variant of ``skip_resync``
-  that sends the RESYNC while the queue is still full, before the first
-  skipped event reaches the links, would reach it.
+The list below was written for the run before this release. In this run
+``sl_px_trig_queue`` and ``sl_px_skip_runs`` each miss one line and one
+branch, and we did not check which of the cases below they are.
+
 - A single error written back in the head and next stages of the trigger
   queue (``sl_px_trig_queue``, lines 188, 189, 193 and 194) needs a fault
   in the queue macro while entries wait. The harness places faults in the

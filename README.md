@@ -258,7 +258,7 @@ unit-to-unit path of the budget sums to 1,365 ps of the 2,270 ps period
 | Protocol models | buffer model at five sizes (0.24 to 1.9 million states) and cycle model at two sizes (up to 3.4 million states) pass, and four counterexample runs stop on their expected errors | pass | `model` |
 | Formal proofs | lane pointers, a record written once at its reserved address, every closing count equal to the records accepted for its crossing, queue order, trigger count, free pointer, output strobe (unbounded); lane data (bounded at 40 cycles); a skip entry at the queue head with an entry behind it, reached in step 44 (cover) | pass | `px-formal` |
 | Fault injection | 20,000 flips over the reference load and a trigger-heavy load with skip runs and RESYNC, no miss: no flip moved `out_strobe`, `ts` or `hit_ready` or set an `ERROR` bit, no triplicated or ECC flip changed or moved an event or moved `busy`, and no datapath flip spoiled more than one event or delayed another; 2,000 in CI, no miss | no miss | `px-fi-full`, `px-fi-ci` |
-| RTL line and branch coverage | 97.6% of lines and 97.6% of branches | 90%, every cover point | `px-coverage` |
+| RTL line and branch coverage | 97.8% of lines and 97.9% of branches, all 53 cover points hit | 90%, every cover point | `px-coverage` |
 | Planted test bugs | 30 rows: 24 killed by their unit tests, 5 proved equivalent, and M11 proved only with its input copies alike, which we count as one waiver | 30, at most two waived | `px-mutants` |
 | Worst setup slack, ASAP7 slow corner, synthesized netlist | +1,225 ps at 3,125 ps (the readout's first read from the trigger queue's head) | positive | `px-synth` |
 | Worst hold slack, same netlist | -18.9 ps, only at the two I2C synchronizer flops fed straight from input pins | positive | `px-synth` |
