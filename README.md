@@ -203,7 +203,7 @@ each one is named with it.
 | Weight sets never mixed in a frame | proved unbounded at full size with ring repairs in any cycle (4-step induction), and the same property holds as `a_set_words` in every top-level run | proved | `formal-commit_sets` |
 | Fault injection, 20,000 single-flop flips over two stimuli | no miss on the released RTL: no latency slip, no frame changed by triplicated or ECC state, no ring or datapath flip spoiling more than one frame, every spoiled ring frame flagged | no miss | `fi-full` |
 | Fault injection, CI share | 4,000 flips over two stimuli, 1,000 flips around the power-up release and 1,000 around eleven resets in mid-run, one in every slot cycle, no miss | no miss | `fi-ci` |
-| RTL line and branch coverage | 99.5% of lines, 96.7% of branches, all 20 cover points hit | 90%, every cover point | `coverage` |
+| RTL line and branch coverage | 99.4% of lines, 96.2% of branches, all 20 cover points hit | 90%, every cover point | `coverage` |
 | Planted test bugs | 23 of 30 killed by their tests, 6 proved equivalent, 1 waived with its reason | 30, at most two waived | `mutants` |
 | CI run time | 18.4 minutes for both blocks on a clean clone with an empty HOME, on an otherwise idle machine (34.2 minutes with other builds beside it) | under 30 minutes | `.ci/run` |
 
