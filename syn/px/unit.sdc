@@ -20,107 +20,107 @@ create_clock -name core_clock -period $clk_period [get_ports clk_i]
 set port_budget {
   {sl_px_timing     bx_marker_i       in   938    0  "pin bx_marker, 30% of the period"}
   {sl_px_timing     fcmd_i            in   938    0  "pin fcmd, 30% of the period"}
-  {sl_px_timing     rcfg_shadow_i     in   179   64  "sl_px_slow_ctrl.rcfg_shadow_o"}
+  {sl_px_timing     rcfg_shadow_i     in   175   61  "sl_px_slow_ctrl.rcfg_shadow_o"}
   {sl_px_timing     rst_ni            in   108   44  "sl_rst_gen.rst_no"}
   {sl_px_timing     rst_vote_ni       in   142   59  "sl_rst_gen.rst_vote_no"}
-  {sl_px_timing     bx_o              out  321    0  "sl_px_slow_ctrl.bx_i"}
-  {sl_px_timing     cfg_refused_o     out   65    0  "sl_px_slow_ctrl.cfg_refused_i"}
+  {sl_px_timing     bx_o              out  292    0  "sl_px_slow_ctrl.bx_i"}
+  {sl_px_timing     cfg_refused_o     out   63    0  "sl_px_slow_ctrl.cfg_refused_i"}
   {sl_px_timing     close_bx_o        out  659  -50  "sl_px_bx_table.close_bx_i"}
   {sl_px_timing     close_o           out  573  -20  "sl_px_hit_in.close_i sl_px_bx_table.close_i"}
   {sl_px_timing     cmd_o             out 1025  -12  "sl_px_hit_in.cmd_i sl_px_bx_table.cmd_i sl_px_trigger.cmd_i sl_px_readout.cmd_i"}
-  {sl_px_timing     event_count_o     out  314    0  "sl_px_slow_ctrl.event_count_i"}
-  {sl_px_timing     evt_o             out  725    0  "sl_px_slow_ctrl.evt_i"}
-  {sl_px_timing     orbit_o           out  320    0  "sl_px_slow_ctrl.orbit_i"}
+  {sl_px_timing     event_count_o     out  331    0  "sl_px_slow_ctrl.event_count_i"}
+  {sl_px_timing     evt_o             out  716    0  "sl_px_slow_ctrl.evt_i"}
+  {sl_px_timing     orbit_o           out  339    0  "sl_px_slow_ctrl.orbit_i"}
   {sl_px_timing     rcfg_o            out 1086  -13  "sl_px_hit_in.rcfg_i sl_px_bx_table.rcfg_i sl_px_trigger.rcfg_i sl_px_readout.rcfg_i sl_px_slow_ctrl.rcfg_i"}
-  {sl_px_timing     running_o         out  267    0  "sl_px_slow_ctrl.running_i"}
+  {sl_px_timing     running_o         out  232    0  "sl_px_slow_ctrl.running_i"}
   {sl_px_timing     tick_o            out 1181   -1  "sl_px_hit_in.tick_i sl_px_hit_mem.tick_i sl_px_bx_table.tick_i sl_px_trigger.tick_i sl_px_readout.tick_i"}
   {sl_px_timing     trig_o            out  767    0  "sl_px_trigger.trig_i"}
   {sl_px_timing     ts_o              out  938    0  "pin ts, 30% of the period"}
-  {sl_px_hit_in     close_i           in   492   58  "sl_px_timing.close_o"}
+  {sl_px_hit_in     close_i           in   466   58  "sl_px_timing.close_o"}
   {sl_px_hit_in     cmd_i             in   143   54  "sl_px_timing.cmd_o"}
   {sl_px_hit_in     free_i            in   151   58  "sl_px_trigger.free_o"}
   {sl_px_hit_in     hit_data_i        in   938    0  "pin hit_data, 30% of the period"}
   {sl_px_hit_in     hit_valid_i       in   938    0  "pin hit_valid, 30% of the period"}
-  {sl_px_hit_in     rcfg_i            in   172   58  "sl_px_timing.rcfg_o"}
+  {sl_px_hit_in     rcfg_i            in   176   58  "sl_px_timing.rcfg_o"}
   {sl_px_hit_in     rst_ni            in   108   44  "sl_rst_gen.rst_no"}
   {sl_px_hit_in     rst_vote_ni       in   142   59  "sl_rst_gen.rst_vote_no"}
-  {sl_px_hit_in     tick_i            in   188   58  "sl_px_timing.tick_o"}
+  {sl_px_hit_in     tick_i            in   181   58  "sl_px_timing.tick_o"}
   {sl_px_hit_in     counts_o          out  657  -50  "sl_px_bx_table.counts_i"}
-  {sl_px_hit_in     discard_o         out  527    0  "sl_px_slow_ctrl.discard_hits_i"}
-  {sl_px_hit_in     evt_o             out  725    0  "sl_px_slow_ctrl.evt_i"}
+  {sl_px_hit_in     discard_o         out  549    0  "sl_px_slow_ctrl.discard_hits_i"}
+  {sl_px_hit_in     evt_o             out  716    0  "sl_px_slow_ctrl.evt_i"}
   {sl_px_hit_in     hit_ready_o       out  938    0  "pin hit_ready, 30% of the period"}
   {sl_px_hit_in     mem_wr_o          out  350  -50  "sl_px_hit_mem.mem_wr_i"}
   {sl_px_hit_mem    mem_rd_req_i      in  1587   45  "sl_px_readout.mem_rd_req_o"}
-  {sl_px_hit_mem    mem_wr_i          in   519   43  "sl_px_hit_in.mem_wr_o"}
+  {sl_px_hit_mem    mem_wr_i          in   511   43  "sl_px_hit_in.mem_wr_o"}
   {sl_px_hit_mem    rst_ni            in   108   44  "sl_rst_gen.rst_no"}
   {sl_px_hit_mem    rst_vote_ni       in   142   59  "sl_rst_gen.rst_vote_no"}
-  {sl_px_hit_mem    tick_i            in   188   58  "sl_px_timing.tick_o"}
-  {sl_px_hit_mem    evt_o             out  725    0  "sl_px_slow_ctrl.evt_i"}
+  {sl_px_hit_mem    tick_i            in   181   58  "sl_px_timing.tick_o"}
+  {sl_px_hit_mem    evt_o             out  716    0  "sl_px_slow_ctrl.evt_i"}
   {sl_px_hit_mem    mem_rd_rsp_o      out  948    0  "sl_px_readout.mem_rd_rsp_i"}
   {sl_px_bx_table   close_bx_i        in   100   43  "sl_px_timing.close_bx_o"}
-  {sl_px_bx_table   close_i           in   492   58  "sl_px_timing.close_o"}
+  {sl_px_bx_table   close_i           in   466   58  "sl_px_timing.close_o"}
   {sl_px_bx_table   cmd_i             in   143   54  "sl_px_timing.cmd_o"}
   {sl_px_bx_table   counts_i          in   751   55  "sl_px_hit_in.counts_o"}
-  {sl_px_bx_table   rcfg_i            in   172   58  "sl_px_timing.rcfg_o"}
-  {sl_px_bx_table   row_req_i         in   751   39  "sl_px_trigger.row_req_o"}
+  {sl_px_bx_table   rcfg_i            in   176   58  "sl_px_timing.rcfg_o"}
+  {sl_px_bx_table   row_req_i         in   743   39  "sl_px_trigger.row_req_o"}
   {sl_px_bx_table   rst_ni            in   108   44  "sl_rst_gen.rst_no"}
   {sl_px_bx_table   rst_vote_ni       in   142   59  "sl_rst_gen.rst_vote_no"}
-  {sl_px_bx_table   tick_i            in   188   58  "sl_px_timing.tick_o"}
-  {sl_px_bx_table   evt_o             out  725    0  "sl_px_slow_ctrl.evt_i"}
-  {sl_px_bx_table   lost_count_o      out   65    0  "sl_px_slow_ctrl.lost_count_i"}
+  {sl_px_bx_table   tick_i            in   181   58  "sl_px_timing.tick_o"}
+  {sl_px_bx_table   evt_o             out  716    0  "sl_px_slow_ctrl.evt_i"}
+  {sl_px_bx_table   lost_count_o      out   63    0  "sl_px_slow_ctrl.lost_count_i"}
   {sl_px_bx_table   row_rsp_o         out  422    0  "sl_px_trigger.row_rsp_i"}
   {sl_px_trigger    cmd_i             in   143   54  "sl_px_timing.cmd_o"}
   {sl_px_trigger    pop_i             in  1109   52  "sl_px_readout.pop_o"}
-  {sl_px_trigger    rcfg_i            in   172   58  "sl_px_timing.rcfg_o"}
+  {sl_px_trigger    rcfg_i            in   176   58  "sl_px_timing.rcfg_o"}
   {sl_px_trigger    retire_i          in   142   55  "sl_px_readout.retire_o"}
   {sl_px_trigger    row_rsp_i         in   866   67  "sl_px_bx_table.row_rsp_o"}
   {sl_px_trigger    rst_ni            in   108   44  "sl_rst_gen.rst_no"}
   {sl_px_trigger    rst_vote_ni       in   142   59  "sl_rst_gen.rst_vote_no"}
-  {sl_px_trigger    tick_i            in   188   58  "sl_px_timing.tick_o"}
-  {sl_px_trigger    trig_i            in   143   56  "sl_px_timing.trig_o"}
+  {sl_px_trigger    tick_i            in   181   58  "sl_px_timing.tick_o"}
+  {sl_px_trigger    trig_i            in   143   54  "sl_px_timing.trig_o"}
   {sl_px_trigger    busy_o            out  938    0  "sl_px_slow_ctrl.busy_i and pin busy"}
-  {sl_px_trigger    discard_o         out  598    0  "sl_px_slow_ctrl.discard_entries_i"}
-  {sl_px_trigger    evt_o             out  725    0  "sl_px_slow_ctrl.evt_i"}
+  {sl_px_trigger    discard_o         out  557    0  "sl_px_slow_ctrl.discard_entries_i"}
+  {sl_px_trigger    evt_o             out  716    0  "sl_px_slow_ctrl.evt_i"}
   {sl_px_trigger    free_o            out  832    0  "sl_px_hit_in.free_i"}
   {sl_px_trigger    head_o            out 1247    0  "sl_px_readout.head_i"}
   {sl_px_trigger    head_valid_o      out  963    0  "sl_px_readout.head_valid_i"}
-  {sl_px_trigger    level_o           out  291    0  "sl_px_slow_ctrl.queue_level_i"}
+  {sl_px_trigger    level_o           out  333    0  "sl_px_slow_ctrl.queue_level_i"}
   {sl_px_trigger    row_req_o         out  526  -29  "sl_px_bx_table.row_req_i"}
-  {sl_px_trigger    skip_lost_o       out   65    0  "sl_px_slow_ctrl.skip_lost_i"}
+  {sl_px_trigger    skip_lost_o       out   63    0  "sl_px_slow_ctrl.skip_lost_i"}
   {sl_px_readout    cmd_i             in   143   54  "sl_px_timing.cmd_o"}
   {sl_px_readout    head_i            in   969   74  "sl_px_trigger.head_o"}
   {sl_px_readout    head_valid_i      in   165   59  "sl_px_trigger.head_valid_o"}
   {sl_px_readout    mem_rd_rsp_i      in   572   47  "sl_px_hit_mem.mem_rd_rsp_o"}
-  {sl_px_readout    rcfg_i            in   172   58  "sl_px_timing.rcfg_o"}
+  {sl_px_readout    rcfg_i            in   176   58  "sl_px_timing.rcfg_o"}
   {sl_px_readout    rst_ni            in   108   44  "sl_rst_gen.rst_no"}
   {sl_px_readout    rst_vote_ni       in   142   59  "sl_rst_gen.rst_vote_no"}
-  {sl_px_readout    tick_i            in   188   58  "sl_px_timing.tick_o"}
-  {sl_px_readout    evt_o             out  725    0  "sl_px_slow_ctrl.evt_i"}
+  {sl_px_readout    tick_i            in   181   58  "sl_px_timing.tick_o"}
+  {sl_px_readout    evt_o             out  716    0  "sl_px_slow_ctrl.evt_i"}
   {sl_px_readout    mem_rd_req_o      out  261  -18  "sl_px_hit_mem.mem_rd_req_i"}
   {sl_px_readout    out_data_o        out  938    0  "pin out_data, 30% of the period"}
   {sl_px_readout    out_strobe_o      out  938    0  "pin out_strobe, 30% of the period"}
   {sl_px_readout    pop_o             out  628    0  "sl_px_trigger.pop_i"}
   {sl_px_readout    retire_o          out 1045    0  "sl_px_trigger.retire_i"}
   {sl_px_slow_ctrl  busy_i            in   156   65  "sl_px_trigger.busy_o"}
-  {sl_px_slow_ctrl  bx_i              in   392  109  "sl_px_timing.bx_o"}
-  {sl_px_slow_ctrl  cfg_refused_i     in   157   60  "sl_px_timing.cfg_refused_o"}
+  {sl_px_slow_ctrl  bx_i              in   352  107  "sl_px_timing.bx_o"}
+  {sl_px_slow_ctrl  cfg_refused_i     in   164   61  "sl_px_timing.cfg_refused_o"}
   {sl_px_slow_ctrl  discard_entries_i in   156   38  "sl_px_trigger.discard_o"}
   {sl_px_slow_ctrl  discard_hits_i    in    90   38  "sl_px_hit_in.discard_o"}
-  {sl_px_slow_ctrl  event_count_i     in   190   68  "sl_px_timing.event_count_o"}
+  {sl_px_slow_ctrl  event_count_i     in   182   66  "sl_px_timing.event_count_o"}
   {sl_px_slow_ctrl  evt_i             in   218   38  "evt_o of every unit through the OR in sl_px_top (+100)"}
   {sl_px_slow_ctrl  i2c_addr_i        in   938    0  "pin i2c_addr, 30% of the period"}
   {sl_px_slow_ctrl  lost_count_i      in   164   63  "sl_px_bx_table.lost_count_o"}
-  {sl_px_slow_ctrl  orbit_i           in   188   65  "sl_px_timing.orbit_o"}
+  {sl_px_slow_ctrl  orbit_i           in   207   62  "sl_px_timing.orbit_o"}
   {sl_px_slow_ctrl  queue_level_i     in   249   87  "sl_px_trigger.level_o"}
-  {sl_px_slow_ctrl  rcfg_i            in   172   58  "sl_px_timing.rcfg_o"}
+  {sl_px_slow_ctrl  rcfg_i            in   176   58  "sl_px_timing.rcfg_o"}
   {sl_px_slow_ctrl  rst_ni            in   108   44  "sl_rst_gen.rst_no"}
   {sl_px_slow_ctrl  rst_vote_ni       in   142   59  "sl_rst_gen.rst_vote_no"}
-  {sl_px_slow_ctrl  running_i         in   363  137  "sl_px_timing.running_o"}
+  {sl_px_slow_ctrl  running_i         in   299  109  "sl_px_timing.running_o"}
   {sl_px_slow_ctrl  scl_i             in   938    0  "pin scl_i, 30% of the period"}
   {sl_px_slow_ctrl  sda_i             in   938    0  "pin sda_i, 30% of the period"}
   {sl_px_slow_ctrl  skip_lost_i       in   755   38  "sl_px_trigger.skip_lost_o"}
-  {sl_px_slow_ctrl  evt_o             out  725    0  "sl_px_slow_ctrl.evt_i"}
-  {sl_px_slow_ctrl  rcfg_shadow_o     out  598    0  "sl_px_timing.rcfg_shadow_i"}
+  {sl_px_slow_ctrl  evt_o             out  716    0  "sl_px_slow_ctrl.evt_i"}
+  {sl_px_slow_ctrl  rcfg_shadow_o     out  621    0  "sl_px_timing.rcfg_shadow_i"}
   {sl_px_slow_ctrl  sda_oe_o          out  938    0  "pin sda_oe, 30% of the period"}
 }
 
