@@ -285,23 +285,22 @@ inputs to outputs (among them the memory write and read requests), so the
 budget carries arrivals through them and a path across three units is budgeted whole.
 A smaller configuration of the whole block was not an option, because the
 package sizes the interface types for eight groups and the units other than
-the hit input unit alone sum to 59,812 cells. The hit input unit is past
+the hit input unit alone sum to 60,177 cells. The hit input unit is past
 40,000 cells and is laid out with 4 of its 8 lanes. The full-size cell
 counts from the flow's synthesis (`px-pnr-sizes`) are:
 
 | Unit | Cells | Area (µm²) | Laid out at |
 | --- | --- | --- | --- |
-| `sl_px_timing` | 6,231 | 880 | full size |
+| `sl_px_timing` | 6,277 | 883 | full size |
 | `sl_px_hit_in` | 69,433 | 9,025 | 4 lanes (34,734 cells) |
 | `sl_px_hit_mem` | 1,608 | 5,656 with 16 macros | full size |
 | `sl_px_bx_table` | 3,808 | 3,252 with 2 macros | full size |
 | `sl_px_trigger` | 19,502 | 4,074 with 1 macro | full size |
 | `sl_px_readout` | 11,213 | 1,405 | full size |
-| `sl_px_slow_ctrl` | 17,450 | 2,751 | full size |
+| `sl_px_slow_ctrl` | 17,769 | 2,804 | full size |
 
-These counts and the port budget come from the RTL at commit 0113a42.
-The I2C port, slot phase search and error flags shared with the
-autoencoder since then have not been measured at unit level.
+These counts and the port budget come from the RTL at commit 7809b44,
+before each I2C synchronizer chain took its own reset copy.
 
 ## Known issues
 
