@@ -1324,8 +1324,10 @@ sequential cell models of ``dv/gl``, and runs one test from random initial
 state (``smoke`` on seed 1 unless ``PX_GL_TEST`` and ``PX_GL_SEED`` say
 otherwise). The run is scored exactly as an RTL run.
 
-The netlist was synthesized from the RTL at commit 7809b44 (124,962 cells,
-+1,225 ps of setup slack with ideal clocks).
+``px-gl-xstart`` ran on the netlist of the RTL at commit a635ca7 (125,377
+cells, +1,312 ps of setup slack with ideal clocks), and ``px-gl-top`` on
+the netlist of commit 7809b44 (124,962 cells), before each I2C synchronizer
+chain took its own reset copy.
 
 .. list-table::
    :header-rows: 1
@@ -1336,7 +1338,7 @@ The netlist was synthesized from the RTL at commit 7809b44 (124,962 cells,
    * - ``px-gl-xstart``
      - Every output known and as expected in all 553 cycles from the second
        cycle of reset to the end of crossing 63, 63 strobes and four
-       ``NO_DATA`` events (8 event words). Compiled in 11 s, ran in 56 s.
+       ``NO_DATA`` events (8 event words). Compiled in 12 s, ran in 56 s.
      - every control output known from the end of reset on
    * - ``px-gl-top``
      - ``smoke`` passes on seeds 1, 2 and 3 (``PX_GL_SEED``). The runs

@@ -260,16 +260,17 @@ unit-to-unit path of the budget sums to 1,365 ps of the 2,270 ps period
 | Fault injection | 20,000 flips over the reference load and a trigger-heavy load with skip runs and RESYNC, no miss: no flip moved `out_strobe`, `ts` or `hit_ready` or set an `ERROR` bit, no triplicated or ECC flip changed or moved an event or moved `busy`, and no datapath flip spoiled more than one event or delayed another; 2,000 in CI, no miss | no miss | `px-fi-full`, `px-fi-ci` |
 | RTL line and branch coverage | 97.8% of lines and 97.9% of branches, all 53 cover points hit | 90%, every cover point | `px-coverage` |
 | Planted test bugs | 30 rows: 24 killed by their unit tests, 5 proved equivalent, and M11 proved only with its input copies alike, which we count as one waiver | 30, at most two waived | `px-mutants` |
-| Worst setup slack, ASAP7 slow corner, synthesized netlist | +1,225 ps at 3,125 ps (the readout's first read from the trigger queue's head) | positive | `px-synth` |
-| Worst hold slack, same netlist | -18.9 ps, only at the two I2C synchronizer flops fed straight from input pins | positive | `px-synth` |
-| Area after synthesis | 26,523 µm² with the 19 memory macros, 124,962 cells | | `px-synth` |
+| Worst setup slack, ASAP7 slow corner, synthesized netlist | +1,312 ps at 3,125 ps (the readout's first read from the trigger queue's head) | positive | `px-synth` |
+| Worst hold slack, same netlist | -18.9 ps, at the first flops of the three I2C synchronizer chains, which are fed straight from input pins | positive | `px-synth` |
+| Area after synthesis | 26,530 µm² with the 19 memory macros, 125,377 cells | | `px-synth` |
 | Netlist from X in Icarus | `out_strobe`, `busy`, `ts`, `hit_ready`, `sda_oe` and `out_data` known and as expected in all 553 cycles from the second cycle of reset to the end of 64 crossings, with four `NO_DATA` events sent | every control output known from the end of reset on | `px-gl-xstart` |
 | Harness test on the netlist | `smoke` passes on seeds 1, 2 and 3, with 27, 30 and 37 events and 155, 222 and 225 hit words as the model predicts and `busy` as predicted in 450,440 cycles per seed, in 81 to 84 s | pass | `px-gl-top` |
 | Unit port budget | worst unit-to-unit path 2,216 ps of 3,125 ps, from the trigger queue's head through the readout to the hit memory's read request | within the period | `px-pnr-budget` |
 | Layout at 320 MHz | not run (see known issues) | routed, clean, no negative slack | `px-pnr` |
 
 The synthesis and gate-level figures come from one `make px-synth` netlist
-of the RTL at commit 7809b44. Timing after synthesis uses ideal clocks and
+of the RTL at commit a635ca7, except `px-gl-top`, which ran on the
+netlist of commit 7809b44. Timing after synthesis uses ideal clocks and
 no wires.
 
 Place and route runs unit by unit (`make px-pnr`, outside CI, one unit at a
@@ -410,14 +411,15 @@ by reasoning, or a part not yet built.
 - The hit input unit is laid out with 4 lanes, so its shared inputs drive
   half the load of the full unit and the other four lanes are taken to lay
   out as the first four do.
-- The gate-level runs used the netlist of the RTL at commit 7809b44, ran
-  `smoke` only, and are not part of CI.
+- `px-gl-top` ran on the netlist of the RTL at commit 7809b44 and
+  `px-gl-xstart` on that of commit a635ca7. Only `smoke` ran on a netlist,
+  and neither target is part of CI.
 - Synthesis merged the three I2C synchronizer chains of `sl_i2c_port`,
   which then shared their input and reset, so the `px-synth` netlist of
   commit 7809b44 held only the flops of `g_chain[2]`, and one flip there
   reached all three spike filters. Each chain's synchronizer now takes its
-  own reset copy, so the chains can no longer be merged. The gate-level
-  figures above are from that earlier netlist, and neither block has been
+  own reset copy, and the `px-synth` netlist of commit a635ca7 holds the
+  four synchronizer flops of every chain. The autoencoder has not been
   synthesized since the change.
 - `px-mutants` joined CI as a lane of its own after the last full
   `.ci/run`, so the 18.4 minutes of that run do not include it, and a full
