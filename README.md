@@ -264,13 +264,12 @@ unit-to-unit path of the budget sums to 1,365 ps of the 2,270 ps period
 | Worst hold slack, same netlist | -18.9 ps, at the first flops of the three I2C synchronizer chains, which are fed straight from input pins | positive | `px-synth` |
 | Area after synthesis | 26,530 µm² with the 19 memory macros, 125,377 cells | | `px-synth` |
 | Netlist from X in Icarus | `out_strobe`, `busy`, `ts`, `hit_ready`, `sda_oe` and `out_data` known and as expected in all 553 cycles from the second cycle of reset to the end of 64 crossings, with four `NO_DATA` events sent | every control output known from the end of reset on | `px-gl-xstart` |
-| Harness test on the netlist | `smoke` passes on seeds 1, 2 and 3, with 27, 30 and 37 events and 155, 222 and 225 hit words as the model predicts and `busy` as predicted in 450,440 cycles per seed, in 81 to 84 s | pass | `px-gl-top` |
+| Harness test on the netlist | `smoke` passes on seed 1 (27 events and 155 hit words as the model predicts, `busy` as predicted in 450,440 cycles, 76 s), and passed on seeds 1, 2 and 3 (27, 30 and 37 events) on the netlist of commit 7809b44 | pass | `px-gl-top` |
 | Unit port budget | worst unit-to-unit path 2,216 ps of 3,125 ps, from the trigger queue's head through the readout to the hit memory's read request | within the period | `px-pnr-budget` |
 | Layout at 320 MHz | not run (see known issues) | routed, clean, no negative slack | `px-pnr` |
 
 The synthesis and gate-level figures come from one `make px-synth` netlist
-of the RTL at commit a635ca7, except `px-gl-top`, which ran on the
-netlist of commit 7809b44. Timing after synthesis uses ideal clocks and
+of the RTL at commit a635ca7. Timing after synthesis uses ideal clocks and
 no wires.
 
 Place and route runs unit by unit (`make px-pnr`, outside CI, one unit at a
@@ -411,9 +410,8 @@ by reasoning, or a part not yet built.
 - The hit input unit is laid out with 4 lanes, so its shared inputs drive
   half the load of the full unit and the other four lanes are taken to lay
   out as the first four do.
-- `px-gl-top` ran on the netlist of the RTL at commit 7809b44 and
-  `px-gl-xstart` on that of commit a635ca7. Only `smoke` ran on a netlist,
-  and neither target is part of CI.
+- Only `smoke` has run on a netlist, on seed 1 for the netlist of commit
+  a635ca7, and neither gate-level target is part of CI.
 - Synthesis merged the three I2C synchronizer chains of `sl_i2c_port`,
   which then shared their input and reset, so the `px-synth` netlist of
   commit 7809b44 held only the flops of `g_chain[2]`, and one flip there
