@@ -1296,9 +1296,8 @@ run.
 
 CI runs the target as the part ``pxmutants`` in a lane of its own with four
 rows at a time, so that it can use all eight cores once the other lanes end.
-A full ``.ci/run`` with this lane has not run. Spread over eight cores, the
-52 to 64 CPU minutes would add about 7 to 8 minutes to the 18.4 minutes of
-the last idle run.
+In the last full ``.ci/run`` (26.0 minutes on a clean clone) the part took
+25.8 minutes and was the longest.
 
 Gate-level simulation
 ---------------------
