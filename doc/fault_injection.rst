@@ -270,6 +270,14 @@ stimulus 353 s, each after an unflipped run of 17 s and 33 s.
 reset release mask and the repair read from the bank of its delivery slot.
 It gave 20,000 flips with no miss.
 
+``make fi-full FI_JOBS=3`` was run again on the RTL with the shared I2C port
+and its three voted pin chains (commit 8698594), seed 1. It gave one miss in
+20,000 flips: a flip of ``u_mac.bank_q``, the registered crossing parity
+that selects the activation buffer's banks, at crossing 10083 cycle 2
+spoiled frames 10087 and 10088 (latent codes and CRC, no counter raised).
+The flop is a single copy of control state that the MAC array keeps as a
+datapath register, and the miss is listed in the known issues.
+
 .. list-table::
    :header-rows: 1
 

@@ -234,7 +234,7 @@ Results
 -------
 
 ``make px-fi-full BUILD=build PX_FI_JOBS=2`` ran 10,000 flips of each
-stimulus, seed 1, two workers, on the released RTL (triplicated capture
+stimulus, seed 1, two workers, on the RTL of commit 7809b44 (triplicated capture
 load and ``hit_ready``, ``ERROR`` bits set from voted state, the lost-count
 rule and the shared error register). Both unflipped runs passed the harness
 and every self-test passed. The flips took 247 s (reference) and 140 s
@@ -245,6 +245,11 @@ crossings, state left behind the flips whose state still differed from the
 unflipped run at the end of the watch, and counted the flips that raised
 one of counters 28 to 37. The numbers in parentheses are the flips aimed at
 words read later.
+
+After the three I2C pin chains got separate synchronizer resets, ``make
+px-fi-full PX_FI_JOBS=3`` ran again on that RTL (commit 8698594), seed 1:
+20,000 flips, no miss, 70 s and 61 s for the flips of the two stimuli. The
+table below is from the earlier run.
 
 .. list-table::
    :header-rows: 1

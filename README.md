@@ -201,7 +201,7 @@ each one is named with it.
 | Layouts of `sl_link_align`, `sl_mac_array` and `sl_slow_ctrl` | not finished: each passed CTS and global routing with WC setup slack from +725 to +1,045 ps, then stopped in detailed routing | routed, clean, no negative slack | `pnr-<unit>` (missed, see known issues) |
 | Formal proofs | triplicated register and output strobe; weight store: one port grant per cycle, a ring repair granted in its own MAC cycle of the next slot from the bank of that slot, a scrub write-back never on an address written after its read (all unbounded, `abc pdr`); a taken commit ends within `N + 142` crossings (4-step induction) | pass | `formal` |
 | Weight sets never mixed in a frame | proved unbounded at full size with ring repairs in any cycle (4-step induction), and the same property holds as `a_set_words` in every top-level run | proved | `formal-commit_sets` |
-| Fault injection, 20,000 single-flop flips over two stimuli | no miss on the released RTL: no latency slip, no frame changed by triplicated or ECC state, no ring or datapath flip spoiling more than one frame, every spoiled ring frame flagged | no miss | `fi-full` |
+| Fault injection, 20,000 single-flop flips over two stimuli | no miss on the RTL of release 1.0: no latency slip, no frame changed by triplicated or ECC state, no ring or datapath flip spoiling more than one frame, every spoiled ring frame flagged. On the current RTL (commit 8698594) one miss: a datapath flip of `u_mac.bank_q` spoiled two frames | no miss | `fi-full` (missed, see known issues) |
 | Fault injection, CI share | 4,000 flips over two stimuli, 1,000 flips around the power-up release and 1,000 around eleven resets in mid-run, one in every slot cycle, no miss | no miss | `fi-ci` |
 | RTL line and branch coverage | 99.4% of lines, 96.2% of branches, all 20 cover points hit | 90%, every cover point | `coverage` |
 | Planted test bugs | 23 of 30 killed by their tests, 6 proved equivalent, 1 waived with its reason | 30, at most two waived | `mutants` |
@@ -257,7 +257,7 @@ unit-to-unit path of the budget sums to 1,365 ps of the 2,270 ps period
 | Unit testbenches | timing, slow control, lanes, count array, BX table, trigger unit, readout and a smoke run of the top pass | pass | `px-unit` |
 | Protocol models | buffer model at five sizes (0.24 to 1.9 million states) and cycle model at two sizes (up to 3.4 million states) pass, and four counterexample runs stop on their expected errors | pass | `model` |
 | Formal proofs | lane pointers, a record written once at its reserved address, every closing count equal to the records accepted for its crossing, queue order, trigger count, free pointer, output strobe (unbounded); lane data (bounded at 40 cycles); a skip entry at the queue head with an entry behind it, reached in step 44 (cover) | pass | `px-formal` |
-| Fault injection | 20,000 flips over the reference load and a trigger-heavy load with skip runs and RESYNC, no miss: no flip moved `out_strobe`, `ts` or `hit_ready` or set an `ERROR` bit, no triplicated or ECC flip changed or moved an event or moved `busy`, and no datapath flip spoiled more than one event or delayed another; 2,000 in CI, no miss | no miss | `px-fi-full`, `px-fi-ci` |
+| Fault injection | 20,000 flips over the reference load and a trigger-heavy load with skip runs and RESYNC, no miss: no flip moved `out_strobe`, `ts` or `hit_ready` or set an `ERROR` bit, no triplicated or ECC flip changed or moved an event or moved `busy`, and no datapath flip spoiled more than one event or delayed another, on the final RTL (commit 8698594); 2,000 in CI, no miss | no miss | `px-fi-full`, `px-fi-ci` |
 | RTL line and branch coverage | 97.8% of lines and 97.9% of branches, all 53 cover points hit | 90%, every cover point | `px-coverage` |
 | Planted test bugs | 30 rows: 24 killed by their unit tests, 5 proved equivalent, and M11 proved only with its input copies alike, which we count as one waiver | 30, at most two waived | `px-mutants` |
 | Worst setup slack, ASAP7 slow corner, synthesized netlist | +1,312 ps at 3,125 ps (the readout's first read from the trigger queue's head) | positive | `px-synth` |
@@ -352,6 +352,18 @@ by reasoning, or a part not yet built.
     would not have ended before CI. It must be laid out on the current RTL.
   The five input-pin hold violations of synthesis sit in `sl_link_align` and
   `sl_slow_ctrl`, so they are not yet shown closed by layout.
+- `fi-full` on the current RTL (commit 8698594, seed 1, 20,000 flips) gave
+  one miss. A flip of `sl_top.u_mac.bank_q` at crossing 10083 cycle 2 spoiled
+  the latent codes and CRC of frames 10087 and 10088, with no counter
+  raised. The flop is a single registered copy of the crossing parity that
+  selects the activation buffer's write bank and read bank, so for one cycle
+  a convolution result is written into, and a dense step reads from, the
+  wrong bank, which spoils the frame written and the frame read. The MAC
+  RTL is the same as in release 1.0, whose `fi-full` draws did not reach
+  this flop in that cycle (the flop list, and so the draw, changed with the
+  three I2C pin chains). The fix is a bank select that one flip cannot
+  defeat (triplicated, or taken from the voted crossing state at each point
+  of use). It is not made yet.
 - The two commit proofs rest on about 120 invariants in their harnesses
   (21 of them shared through the common environment) that read RTL internals
   by path, and the commit-bound proof assumes no ring repair. The proof
