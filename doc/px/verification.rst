@@ -1296,8 +1296,8 @@ run.
 
 CI runs the target as the part ``pxmutants`` in a lane of its own with four
 rows at a time, so that it can use all eight cores once the other lanes end.
-In the last full ``.ci/run`` (26.0 minutes on a clean clone) the part took
-25.8 minutes and was the longest.
+In the last full ``.ci/run`` (26.5 minutes on a clean clone on an idle
+machine) the part took 26.3 minutes and was the longest.
 
 Gate-level simulation
 ---------------------

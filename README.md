@@ -205,7 +205,7 @@ each one is named with it.
 | Fault injection, CI share | 4,000 flips over two stimuli, 1,000 flips around the power-up release and 1,000 around eleven resets in mid-run, one in every slot cycle, no miss | no miss | `fi-ci` |
 | RTL line and branch coverage | 99.4% of lines, 96.2% of branches, all 20 cover points hit | 90%, every cover point | `coverage` |
 | Planted test bugs | 23 of 30 killed by their tests, 6 proved equivalent, 1 waived with its reason | 30, at most two waived | `mutants` |
-| CI run time | 26.0 minutes for both blocks with the `pxmutants` lane (its longest part, 25.8 minutes) on a clean clone with an empty HOME, with a synthesis and a netlist simulation beside it for part of the run | under 30 minutes | `.ci/run` |
+| CI run time | 26.5 minutes for both blocks with the `pxmutants` lane (its longest part, 26.3 minutes) on a clean clone with an empty HOME on an otherwise idle machine, and 26.0 minutes in an earlier run with a synthesis beside part of it | under 30 minutes | `.ci/run` |
 
 The synthesis figures come from the RTL before the release mask, the
 configuration-sized ports and the repair-bank fix, and `make synth` has not
@@ -401,9 +401,9 @@ by reasoning, or a part not yet built.
   counts of counter 8.
 - The proof, mutant and fault-injection time-outs are wall-clock, so a
   heavily loaded machine can fail CI on a time-out.
-- CI is close to its half-hour aim. The last full `.ci/run` took 26.0
-  minutes, and its longest part, the PX planted test bugs, took 25.8
-  minutes on its own lane. An earlier run with other builds beside it took
+- CI is close to its half-hour aim. The last full `.ci/run` took 26.5
+  minutes on an idle machine, and its longest part, the PX planted test
+  bugs, took 26.3 minutes on its own lane. An earlier run with other builds beside it took
   34.2 minutes, before that lane was added.
 
 ### Shoreline-PX
@@ -430,7 +430,7 @@ by reasoning, or a part not yet built.
   own reset copy, and the `px-synth` netlist of commit a635ca7 holds the
   four synchronizer flops of every chain. The autoencoder has not been
   synthesized since the change.
-- `px-mutants` is the longest part of CI (25.8 minutes with four rows at
+- `px-mutants` is the longest part of CI (26.3 minutes with four rows at
   a time in the last `.ci/run`), so it sets the CI time.
 - The proof of M11 (`flight_last` of the readout sequencer) holds only with
   the three copies of the sequencer's inputs alike, that is without an
