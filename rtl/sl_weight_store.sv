@@ -153,6 +153,27 @@ module sl_weight_store
       .mismatch_o(active_mismatch)
   );
 
+  // RING LOAD SEEN
+  // Until the first load after reset the rings hold power-up content, which
+  // fails parity and is replaced by repairs from the zeroed bank. Those
+  // repairs are not upsets, so counter 11 counts repairs from the first swap on.
+  logic loaded_q;
+  logic loaded_mismatch;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  // Only the voted value is used.
+  sl_tmr_reg #(
+      .WIDTH(1)
+  ) u_loaded (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .d_i       ({3{loaded_q || swap}}),
+      .q_o       (loaded_q),
+      .copies_o  (),
+      .mismatch_o(loaded_mismatch)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
   // BANK OF THE SLOT BEING GRANTED
   // A repair reads the bank latched at the grant for MAC cycle 0 of its slot,
   // because reads granted in cycles 1 to 3 of x_w, after the swap, land in
@@ -489,6 +510,7 @@ module sl_weight_store
       .we_i   (port_q.we),
       .addr_i (port_q.addr),
       .wdata_i(wdata_q),
+      .rbank_i(result_q.addr[SramAw-1]),
       .rdata_o(sram_rdata)
   );
 
@@ -589,7 +611,7 @@ module sl_weight_store
   end
 
   assign wbus_o.word = word_q;
-  assign repair_delivered = (result_q.op == StoreOpRepair) && !read_double;
+  assign repair_delivered = (result_q.op == StoreOpRepair) && !read_double && loaded_q;
 
   // EVENTS
   // Copies leave reset up to a cycle apart and disagree until the last one
@@ -599,9 +621,9 @@ module sl_weight_store
   logic [1:0] released_q;
   logic tmr_mismatch;
 
-  assign tmr_mismatch = active_mismatch || slot_bank_mismatch || repair_mismatch || eng_mismatch ||
-                        win_mismatch || scrub_mismatch || port_mismatch || result_mismatch ||
-                        bus_mismatch;
+  assign tmr_mismatch = active_mismatch || loaded_mismatch || slot_bank_mismatch ||
+                        repair_mismatch || eng_mismatch || win_mismatch || scrub_mismatch ||
+                        port_mismatch || result_mismatch || bus_mismatch;
 
   always_comb begin
     evt_d = '0;

@@ -10,6 +10,7 @@ module sl_sram_weight
     input  logic              we_i,
     input  logic [SramAw-1:0] addr_i,
     input  logic [ CodeW-1:0] wdata_i,
+    input  logic              rbank_i,  // bank of the word on the macro outputs
     output logic [ CodeW-1:0] rdata_o
 );
 
@@ -18,7 +19,6 @@ module sl_sram_weight
 
   logic [NumBanks-1:0][WordW-1:0] bank_rdata;
   logic [CheckW-1:0] check_rdata;
-  logic read_bank_q;  // bank of the word on the macro outputs
 
   // DATA MACROS
   for (genvar b = 0; b < NumBanks; b++) begin : g_bank
@@ -43,11 +43,11 @@ module sl_sram_weight
   );
 
   // READ MUX
-  always_ff @(posedge clk_i) begin
-    read_bank_q <= addr_i[BankAw];
-  end
-
-  assign rdata_o = {check_rdata, bank_rdata[read_bank_q]};
+  // The check bits of both banks sit in one macro, so the data bank is chosen
+  // by rbank_i, which the caller takes from voted state of the data cycle. A
+  // single-copy select here would pair the check bits with the other bank's
+  // data, a mix that the code cannot correct and may take for a single error.
+  assign rdata_o = {check_rdata, bank_rdata[rbank_i]};
 
   // ASSERTIONS
 `ifndef SYNTHESIS
