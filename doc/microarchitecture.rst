@@ -80,10 +80,13 @@ Building blocks
        written in the same cycle returns the old word.
    * - ``sl_sram_weight``
      - ``clk_i``, ``ce_i``, ``we_i``, ``addr_i[8:0]``, ``wdata_i[71:0]``,
-       ``rdata_o[71:0]``
+       ``rbank_i``, ``rdata_o[71:0]``
      - The 512 x 72 weight SRAM, one port, read data the cycle after the
        address. Built from two ``fakeram_256x64`` macros (data, one per
-       bank) and one ``fakeram_512x8`` macro (check bits).
+       bank) and one ``fakeram_512x8`` macro (check bits). ``rbank_i``
+       picks the data macro in the data cycle and must come from voted
+       state, because check bits paired with the other bank's data can be
+       miscorrected.
    * - ``sl_rst_gen``
      - ``clk_i``, ``rst_ni``, ``rst_no[2:0]``, ``rst_vote_no``
      - Three two-flop synchronizers, asynchronous assertion and
@@ -326,7 +329,9 @@ Inputs: ``tick_i``, ``repair_i``, ``store_cmd_i``, ``wreq_i``
 
 The word for MAC cycle ``m`` and group ``q`` is on ``wbus_o`` during MAC
 cycle ``m``, with parity generated from the decoder output before any
-register. Bus valid, group and the SRAM address are triplicated. After
+register. Bus valid, group and the SRAM address are triplicated, and the
+data macro is picked by the bank bit of the triplicated data-stage
+address. After
 ``store_cmd_i.swap`` the active bank toggles and the loader delivers all
 253 words, one per cycle, each at its own MAC cycle, starting with slot
 ``M(x_w)``, then copies the new active bank to the shadow bank. A repair
@@ -336,6 +341,14 @@ grant, kept in the triplicated ``slot_bank`` register, so a repair granted
 just after a swap still reads the old set for a slot that runs it. A window access is granted or refused only
 while the loader is idle and no check or swap pulse arrives, so it never
 takes a free cycle of the load or the copy.
+
+The rings are not reset. After the SRAM initialization their power-up
+content fails parity and is replaced by repairs from the zeroed bank. A
+triplicated flag set by the first swap after reset keeps these repairs out
+of the ring repair count. Each MAC cycle gets one repair per slot, so they
+end within 24 crossings of the initialization, well before a ``COMMIT``
+written over I2C after the reset can start a load (a write takes at least
+28 SCL periods of 48 cycles or more, given the spike filters).
 
 sl_frame_builder
 ~~~~~~~~~~~~~~~~
