@@ -527,7 +527,8 @@ the same copy ``a_set_words`` fires in ``ring_swap`` in crossing cycles 4
 to 6 of ``x_w``, and so does ``a_repair_bank`` in the weight store.
 
 The same properties are checked in simulation. ``a_armed_wait`` in
-``sl_commit_seq`` counts the crossings of the armed wait against ``N``.
+``sl_commit_seq`` counts the crossings of the armed wait against the ``N``
+active while the commit is armed.
 ``dv/formal/sl_commit_sva_fv.sv`` is bound into ``sl_top`` by the top-level
 build and holds ``a_commit_busy_bound`` (the cycle bound, widened by 11
 cycles for every repair granted while the commit is pending) and

@@ -322,6 +322,9 @@ module sl_commit_seq
   assert property (@(posedge clk_i) disable iff (rst_ni != 3'b111) !(&pulse_q.err));
 
   // Armed wait
+  // The boundary that starts the window is checked while still armed,
+  // against the N active then, because an orbit error loads the new N on
+  // the edge that ends the armed state.
   logic [BxW:0] armed_crossings_q;
 
   always_ff @(posedge clk_i) begin
@@ -334,7 +337,8 @@ module sl_commit_seq
 
   a_armed_wait :
   assert property (@(posedge clk_i) disable iff (rst_ni != 3'b111)
-    armed_crossings_q <= {1'b0, tcfg_q.orbit_len});
+    commit_q.state == CommitArmed && boundary_i |->
+      armed_crossings_q < {1'b0, tcfg_q.orbit_len});
 `endif
 
 endmodule

@@ -782,6 +782,67 @@ module tb_sl_timing;
              m_x0 - m_xw + 2);
   endtask
 
+  // A commit taken after this orbit's window start waits armed under the
+  // active (large) N, with a smaller N in the shadow, and ORBIT_START comes
+  // in crossing k, at BX os_bx, before the next orbit's window. By the
+  // interface specification the window starts in k + 1 at BX 0, and L, A
+  // and N switch at that boundary: crossing k runs armed with the old
+  // configuration and k + 1 begins loading with the new one.
+  task automatic armed_orbit_error(string name, sl_tcfg_t cfg, int os_bx);
+    sl_tcfg_t old_cfg;
+    int old_wbx;
+    int k;
+    int armed_x;
+    int guard;
+    $display("%s from t=%0d", name, t_now);
+    old_cfg = m_tcfg;
+    old_wbx = int'(old_cfg.orbit_len) - ReloadWindow + int'(old_cfg.align);
+    wait_bx(old_wbx + 1);
+    request_commit(cfg);
+    wait_state(CommitArmed, 200);
+    armed_x = m_x;
+    if (m_bx <= old_wbx) fail({name, ": armed before this orbit's window start"});
+    wait_bx(os_bx - 1);
+    if (m_state != CommitArmed) fail({name, ": not armed before the orbit start"});
+    k = m_x + 1;
+    send(k, Codes[CmdOs]);
+    // The wait ends after more crossings than the new N
+    if (k + 1 - armed_x <= int'(cfg.orbit_len)) fail({name, ": armed wait within the new N"});
+    guard = 0;
+    while (!(m_x == k && m_c == SlotCycles - 1) && guard < 100) begin
+      cycles(1);
+      guard++;
+    end
+    // Last cycle of crossing k
+    if (bx !== BxW'(os_bx) || commit_state !== CommitArmed || store_cmd.swap !== 3'b000)
+      fail($sformatf("%s: crossing k at BX %0d in state %s", name, bx, commit_state.name()));
+    for (int c = 0; c < 3; c++) begin
+      if (tcfg[c] !== old_cfg) fail($sformatf("%s: tcfg[%0d] %p in crossing k", name, c, tcfg[c]));
+    end
+    cycles(1);
+    // Cycle 0 of crossing k + 1: window start, BX 0 and the new configuration
+    if (m_x != k + 1 || m_c != 0) fail({name, ": model not in cycle 0 of k + 1"});
+    if (bx !== '0 || commit_state !== CommitLoad || store_cmd.swap !== 3'b111)
+      fail($sformatf(
+           "%s: crossing k + 1 at BX %0d in state %s, swap %b",
+           name,
+           bx,
+           commit_state.name(),
+           store_cmd.swap
+           ));
+    for (int c = 0; c < 3; c++) begin
+      if (tcfg[c] !== cfg) fail($sformatf("%s: tcfg[%0d] %p in crossing k + 1", name, c, tcfg[c]));
+    end
+    if (m_xw != k + 1 || m_bnd_x != k + 1)
+      fail($sformatf("%s: model window %0d, boundary %0d, k %0d", name, m_xw, m_bnd_x, k));
+    $display("%s: armed in %0d, ORBIT_START in k = %0d at BX %0d, armed wait %0d crossings", name,
+             armed_x, k, os_bx, k + 1 - armed_x);
+    wait_state(CommitCopy, 5000);
+    crossings(6);
+    check_frames(name, 0);
+    wait_state(CommitIdle, 2000);
+  endtask
+
   // SCENARIO
   initial begin
     int x_w;
@@ -1002,6 +1063,48 @@ module tb_sl_timing;
       cycles(SlotCycles + 2);
       wait_run();
       crossings(8);
+    end
+
+    // Armed waits under a large N with a smaller N in the shadow. First the
+    // longest wait: a commit armed in the window crossing after its cycle 0
+    // waits N crossings for the next orbit's window, and loads a set.
+    begin
+      sl_tcfg_t big;
+      int wbx;
+      int armed_x;
+      big = TcfgReset;
+      if (m_tcfg != big) fail("armed waits: active configuration not at reset");
+      cfg = '{latency: 5'd12, align: 4'd5, orbit_len: 12'd100};
+      wbx = int'(big.orbit_len) - ReloadWindow + int'(big.align);
+      check_delay = 2;
+      wait_bx(wbx);
+      request_commit(cfg);
+      wait_state(CommitArmed, 8);
+      armed_x = m_x;
+      if (m_bx != wbx || m_c == 0) fail("longest armed wait: not armed inside the window crossing");
+      check_delay = 40;
+      wait_state(CommitLoad, (int'(big.orbit_len) + 1) * SlotCycles);
+      if (m_xw != armed_x + int'(big.orbit_len) || m_bx != wbx)
+        fail($sformatf("longest armed wait: x_w %0d at BX %0d, armed in %0d", m_xw, m_bx, armed_x));
+      wait_state(CommitCopy, 5000);
+      crossings(6);
+      check_frames("longest armed wait", 0);
+      wait_state(CommitIdle, 2000);
+      if (!m_loaded || m_tcfg != cfg) fail("longest armed wait: set not loaded");
+
+      // Back to the large N, then an early ORBIT_START near BX 2000
+      request_commit(big);
+      wait_state(CommitCopy, 5000);
+      wait_state(CommitIdle, 2000);
+      armed_orbit_error("orbit error while armed for the next orbit", cfg, 2000);
+
+      // Back to the large N, then an ORBIT_START in the crossing before the
+      // window's BX, so that the orbit error falls on the window start
+      request_commit(big);
+      wait_state(CommitCopy, 5000);
+      wait_state(CommitIdle, 2000);
+      armed_orbit_error("orbit error on the window start",
+                        '{latency: 5'd16, align: 4'd11, orbit_len: 12'd64}, wbx - 1);
     end
 
     if (n_corrected < 3 || n_detected < 3 || n_orbit_err < 3 || n_phase < 2 || n_hist_ecc < 2 ||
