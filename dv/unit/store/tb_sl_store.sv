@@ -153,6 +153,40 @@ module tb_sl_store;
     return {u_dut.u_sram.u_check.mem[addr], u_dut.u_sram.g_bank[1].u_data.mem[addr-256]};
   endfunction
 
+  // Stored word of a data word, in the SRAM layout {overall parity, check
+  // bits 6:0, data}, with check bit i over the data bits whose Hamming
+  // position (powers of two skipped) has bit i set.
+  function automatic logic [71:0] codeword(input logic [WordW-1:0] data);
+    logic [6:0] check;
+    int pos;
+    check = '0;
+    pos   = 2;
+    for (int j = 0; j < WordW; j++) begin
+      pos++;
+      while ((pos & (pos - 1)) == 0) pos++;
+      for (int i = 0; i < 7; i++) if (pos[i]) check[i] ^= data[j];
+    end
+    return {^data ^ ^check, check, data};
+  endfunction
+
+  // What the testbench wrote at an address since the last reset.
+  function automatic logic [WordW-1:0] written(input int addr);
+    return (addr % 256 < BankWords) ? bank_model[addr/256][addr%256] : '0;
+  endfunction
+
+  task automatic compare_sram(input string name);
+    int bad;
+    bad = 0;
+    for (int a = 0; a < SL_CFG.sram_words; a++) begin
+      if (peek(a) !== codeword(written(a))) begin
+        bad++;
+        if (bad <= 4)
+          $display("  SRAM word %0d is %h, written %h", a, peek(a), codeword(written(a)));
+      end
+    end
+    if (bad != 0) fail($sformatf("%s: %0d SRAM words differ from what was written", name, bad));
+  endtask
+
   task automatic flip(input int addr, input int bit_index);
     @(negedge clk);
     if (bit_index >= WordW) begin
@@ -184,6 +218,8 @@ module tb_sl_store;
   int first_load_cyc = -1;
   int first_load_group = -1;
   int swap_seq = 0;
+  longint first_swap_now = -1;  // cycle of the first swap after reset
+  int repairs_delivered = 0;
   longint scrub_cancel_seen = 0;
   int cnt_check_done = 0;
   int cnt_check_fail = 0;
@@ -207,6 +243,7 @@ module tb_sl_store;
       int word_index;
       logic [WordW-1:0] expected;
       bit is_repair;
+      bit counted;
 
       valid = maj(wbus.valid);
       for (int i = 0; i < GroupW; i++) begin
@@ -227,13 +264,22 @@ module tb_sl_store;
       end
 
       // expected repair here
+      // Ring words are not reset, so counter 11 leaves out the repairs of
+      // power-up content: a repair is counted when its data stage follows
+      // the cycle of the first swap after reset, which puts it on the bus
+      // two cycles after that swap or later.
+      if (maj(store_cmd.swap) && first_swap_now < 0) first_swap_now = now;
+      counted   = first_swap_now >= 0 && now >= first_swap_now + 2;
       is_repair = 1'b0;
       if (repair_at.size() > 0 && repair_at[0] == now) begin
         is_repair = 1'b1;
         if (!valid || group != GroupW'(repair_group_at[0])) begin
           fail($sformatf("repair of group %0d missing at its MAC cycle", repair_group_at[0]));
+        end else begin
+          repairs_delivered++;
         end
-        if (!evt[EvRingRepair]) fail("delivered repair not counted");
+        if (counted && !evt[EvRingRepair]) fail("delivered repair not counted");
+        if (!counted && evt[EvRingRepair]) fail("repair before the first swap after reset counted");
         void'(repair_at.pop_front());
         void'(repair_group_at.pop_front());
       end else if (evt[EvRingRepair]) begin
@@ -318,6 +364,100 @@ module tb_sl_store;
     end
   end
 
+  // BANK-SELECT UPSETS
+  // The data macro of a read is picked in its data cycle by the bank bit of
+  // the data-stage address, which the three copies of u_result hold. At the
+  // falling edge of the data cycle of an armed read (operation and address)
+  // one copy of that bit is flipped; the next rising edge reloads it. Each
+  // armed read is hit once, and the flip is checked to be in place.
+  localparam int unsigned BankBit = SramAw - 1;
+  localparam int unsigned NumOps = 16;
+
+  bit inj_armed[NumOps][SL_CFG.sram_words];
+  int inj_left = 0;
+  int inj_copy = 0;
+  int inj_done[NumOps];
+  int inj_by_copy[3];
+
+  function automatic logic bank_select(input int k);
+    case (k)
+      0: return u_dut.u_result.g_copy[0].copy_q[BankBit];
+      1: return u_dut.u_result.g_copy[1].copy_q[BankBit];
+      default: return u_dut.u_result.g_copy[2].copy_q[BankBit];
+    endcase
+  endfunction
+
+  task automatic upset_bank_select(input int k);
+    case (k)
+      0: u_dut.u_result.g_copy[0].copy_q[BankBit] = !u_dut.u_result.g_copy[0].copy_q[BankBit];
+      1: u_dut.u_result.g_copy[1].copy_q[BankBit] = !u_dut.u_result.g_copy[1].copy_q[BankBit];
+      default: u_dut.u_result.g_copy[2].copy_q[BankBit] = !u_dut.u_result.g_copy[2].copy_q[BankBit];
+    endcase
+  endtask
+
+  always @(negedge clk) begin
+    if (inj_left > 0 && rst_n == 3'b111 &&
+        inj_armed[int'(u_dut.result_q.op)][int'(u_dut.result_q.addr)]) begin
+      int   k;
+      int   addr;
+      int   op;
+      logic bank;
+      bit   in_place;
+      k = inj_copy;
+      op = int'(u_dut.result_q.op);
+      addr = int'(u_dut.result_q.addr);
+      bank = u_dut.result_q.addr[BankBit];
+      if (bank_select(k) !== bank) begin
+        fail($sformatf(
+             "bank select of copy %0d is not the bank of read %0d before the upset", k, addr));
+      end
+      upset_bank_select(k);
+      #0.2;
+      in_place = bank_select(k) === !bank && u_dut.result_q.addr[BankBit] === bank;
+      in_place &= int'(u_dut.result_q.op) == op && int'(u_dut.result_q.addr) == addr;
+      if (!in_place) begin
+        fail($sformatf(
+             "bank select of copy %0d not flipped alone in the data cycle of read %0d", k, addr));
+      end
+      for (int j = 0; j < 3; j++) begin
+        if (j != k && u_dut.result_copies[j].addr[BankBit] !== bank) begin
+          fail($sformatf("copy %0d of the data-stage bank changed by the upset of copy %0d", j, k));
+        end
+      end
+      inj_armed[op][addr] = 1'b0;
+      inj_left--;
+      inj_done[op]++;
+      inj_by_copy[k]++;
+    end
+  end
+
+  // Arms the reads of op at count addresses from first, for copy k.
+  task automatic arm(input sl_store_op_e op, input int first, input int count, input int k);
+    inj_copy = k;
+    for (int a = first; a < first + count; a++) begin
+      if (!inj_armed[int'(op)][a]) begin
+        inj_armed[int'(op)][a] = 1'b1;
+        inj_left++;
+      end
+    end
+  endtask
+
+  // Waits for every armed read, then disarms what is left.
+  task automatic wait_armed(input string name, input int limit);
+    int waited;
+    waited = 0;
+    while (inj_left > 0 && waited < limit) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (inj_left != 0) begin
+      fail($sformatf("%s: %0d armed reads never reached the data stage", name, inj_left));
+      for (int o = 0; o < NumOps; o++)
+      for (int a = 0; a < SL_CFG.sram_words; a++) inj_armed[o][a] = 1'b0;
+      inj_left = 0;
+    end
+  endtask
+
   // STIMULUS TASKS
   // Returns at the clock edge that starts crossing cycle c.
   task automatic until_cycle(input int c);
@@ -361,6 +501,74 @@ module tb_sl_store;
     repair_group_at.push_back(group);
     @(posedge clk);
     repair <= '0;
+  endtask
+
+  // Requests in n consecutive cycles, group first + step * i (mod Groups).
+  // Back-to-back send_repair calls, whose clear and next set fall in one
+  // time step, were seen to lose all but the first request under Verilator.
+  task automatic send_repairs(input int n, input int first, input int step);
+    for (int i = 0; i < n; i++) begin
+      repair <= '{valid: 1'b1, group: GroupW'((first + step * i) % Groups)};
+      repair_at.push_back(now + 1 + 10);
+      repair_group_at.push_back((first + step * i) % Groups);
+      @(posedge clk);
+    end
+    repair <= '0;
+  endtask
+
+  // Repairs of power-up ring content, one request in every cycle for the
+  // given number of slots, as the MAC array sends them after a reset. They
+  // are delivered, from the zeroed bank, but not counted.
+  task automatic powerup_repairs(input string name, input int slots);
+    int delivered0;
+    int counted0;
+    delivered0 = repairs_delivered;
+    counted0   = cnt_repair;
+    send_repairs(slots * MacCycles, 2, 5);
+    cycles(MacCycles + 4);
+    if (repairs_delivered != delivered0 + slots * MacCycles) begin
+      fail($sformatf(
+           "%s: %0d of %0d power-up repairs delivered",
+           name,
+           repairs_delivered - delivered0,
+           slots * MacCycles
+           ));
+    end
+    if (cnt_repair != counted0) begin
+      fail($sformatf("%s: %0d power-up repairs counted", name, cnt_repair - counted0));
+    end
+  endtask
+
+  // SRAM error events since the counts given; each failure restarts them.
+  task automatic no_ecc_events(input string name, inout int single0, inout int double0);
+    if (cnt_single != single0 || cnt_double != double0) begin
+      fail($sformatf(
+           "%s: %0d SRAM single and %0d double error events",
+           name,
+           cnt_single - single0,
+           cnt_double - double0
+           ));
+      single0 = cnt_single;
+      double0 = cnt_double;
+    end
+  endtask
+
+  // Reads every SRAM word through the window.
+  task automatic read_back(input string name);
+    sl_wrsp_t rsp;
+    int bad;
+    bad = 0;
+    for (int a = 0; a < SL_CFG.sram_words; a++) begin
+      window(1'b0, a, '0, rsp);
+      if (rsp.refused || rsp.rdata !== written(a) || rsp.single_err || rsp.double_err) begin
+        bad++;
+        if (bad <= 4) begin
+          $display("  window read of %0d: %h, single %0d double %0d, written %h", a, rsp.rdata,
+                   rsp.single_err, rsp.double_err, written(a));
+        end
+      end
+    end
+    if (bad != 0) fail($sformatf("%s: %0d window reads differ from what was written", name, bad));
   endtask
 
   task automatic run_check(input bit expect_fail);
@@ -489,6 +697,7 @@ module tb_sl_store;
     active_model = 1'b0;
     slot_model = 1'b0;
     loading = 1'b0;
+    first_swap_now = -1;
     repair_at.delete();
     repair_group_at.delete();
     cycles(2);
@@ -527,6 +736,10 @@ module tb_sl_store;
     reset_and_init("first reset");
     monitor_on = 1'b1;
 
+    // POWER-UP REPAIRS
+    // The rings hold power-up content, which the MAC array has repaired.
+    powerup_repairs("first reset", 3);
+
     // WINDOW
     window(1'b1, 5, 64'h0123_4567_89AB_CDEF, rsp);
     if (!rsp.refused) fail("window write to the active bank not refused");
@@ -546,11 +759,20 @@ module tb_sl_store;
     end
     run_check(1'b0);
     copies0 = cnt_copy_done;
+    // Repairs on the bus in the two cycles before the first swap, in its
+    // cycle and in the three after it: the last two are counted. (A request
+    // in cycle c is delivered in cycle c - 1 of the next crossing.)
+    repair0 = cnt_repair;
+    until_cycle(10);
+    send_repairs(6, 1, 3);
     swap_banks();
     cycles(2);
     if (sts.active_bank != 3'b111) fail("bank 1 not active after the swap");
     wait_load(done);
     if (!done) fail("first load did not finish");
+    if (cnt_repair != repair0 + 2) begin
+      fail($sformatf("%0d repairs counted at the first swap, expected 2", cnt_repair - repair0));
+    end
     check_load_timing("first load", Groups, swap_seq);
     check_rings("first load");
     wait_copy(copies0);
@@ -742,6 +964,7 @@ module tb_sl_store;
     wreq   <= '0;
     reset_and_init("reset during load");
     monitor_on = 1'b1;
+    powerup_repairs("reset during load", 2);
     make_set();
     write_shadow_set();
     run_check(1'b0);
@@ -774,6 +997,68 @@ module tb_sl_store;
       fail("window write during the load did not stay in the shadow bank");
     end
     bank_model[!active_model][99] = new_data;
+    cycles(20);
+    if (repair_at.size() != 0) fail("repairs left undelivered");
+
+    // BANK-SELECT UPSETS IN THE DATA CYCLE
+    // From a reset, three commits, each with every bank-select flip in one
+    // copy: scrub reads of every address with the new set written into the
+    // shadow bank and no commit yet (a sweep per copy), then every check,
+    // load and copy read. Nothing may change: SRAM contents, error events,
+    // bus words, check, load and copy results, window reads.
+    reset_and_init("bank-select upsets");
+    powerup_repairs("reset before the bank-select upsets", 2);
+    single0 = cnt_single;
+    double0 = cnt_double;
+    for (int r = 0; r < 3; r++) begin
+      string name;
+      int shadow_base;
+      int load_fail0;
+      name = $sformatf("bank-select upsets in copy %0d", r);
+      shadow_base = active_model ? 0 : 256;
+      make_set();
+      write_shadow_set();
+      compare_sram({name, ", shadow written"});
+      for (int j = 0; j < 3; j++) begin
+        arm(StoreOpScrubRead, 0, SL_CFG.sram_words, (r + j) % 3);
+        wait_armed({name, ", scrub reads"}, 4 * SL_CFG.sram_words);
+      end
+      cycles(4);
+      compare_sram({name, ", after the scrub reads"});
+      no_ecc_events({name, ", scrub reads"}, single0, double0);
+      arm(StoreOpCheck, shadow_base, BankWords, r);
+      run_check(1'b0);
+      wait_armed({name, ", check reads"}, 1);
+      compare_sram({name, ", after the check"});
+      no_ecc_events({name, ", check reads"}, single0, double0);
+      arm(StoreOpLoad, shadow_base, BankWords, r);
+      arm(StoreOpCopyRead, shadow_base, BankWords, r);
+      copies0 = cnt_copy_done;
+      load_fail0 = cnt_load_fail;
+      swap_banks();
+      wait_load(done);
+      if (!done || cnt_load_fail != load_fail0) begin
+        fail($sformatf("%s: load not done, %0d LOAD_FAIL", name, cnt_load_fail - load_fail0));
+      end
+      no_ecc_events({name, ", load reads"}, single0, double0);
+      check_load_timing(name, Groups, swap_seq);
+      check_rings(name);
+      wait_copy(copies0);
+      wait_armed({name, ", load and copy reads"}, 1);
+      cycles(4);
+      compare_sram({name, ", after the load and copy"});
+      no_ecc_events({name, ", copy reads"}, single0, double0);
+      read_back(name);
+      no_ecc_events({name, ", window reads"}, single0, double0);
+    end
+    $display(
+        "tb_sl_store: bank-select flips: scrub %0d, check %0d, load %0d, copy %0d; copies %0d/%0d/%0d",
+        inj_done[StoreOpScrubRead], inj_done[StoreOpCheck], inj_done[StoreOpLoad],
+        inj_done[StoreOpCopyRead], inj_by_copy[0], inj_by_copy[1], inj_by_copy[2]);
+    if (inj_done[StoreOpScrubRead] != 9 * SL_CFG.sram_words || inj_done[StoreOpCheck] != 3 * BankWords ||
+        inj_done[StoreOpLoad] != 3 * BankWords || inj_done[StoreOpCopyRead] != 3 * BankWords) begin
+      fail("bank-select flips missing");
+    end
 
     if (errors == 0) begin
       $display("tb_sl_store: PASS");
