@@ -120,8 +120,12 @@ A reset leaves each part of the block as below.
        ``out_strobe`` low and ``out_data`` zero until the first frame.
    * - Weight store
      - Bank 0 active and the SRAM initialization running. It takes 512
-       cycles from the release and ends when ``STATUS.INIT_DONE`` is set.
-       Until then no window access, ring repair or shadow check is served.
+       cycles from the release. Ring repairs are then served from the
+       zeroed bank, which replaces the power-up content of the rings, and
+       ``STATUS.INIT_DONE`` is set in cycle 5 of the 26th running crossing
+       whose cycle 4 follows the initialization. Until then no window
+       access or shadow check is served, and no repair is counted. Without
+       ``bx_marker``, ``INIT_DONE`` stays low.
    * - Slow control
      - Registers, counters and ``ERROR`` at their reset values, and the I2C
        target idle.
@@ -141,21 +145,25 @@ A pulse on one synchronizer output (for example after an upset) resets
 that copy of every triplicated register alone, and the vote restores it
 from the other two copies in the next cycle.
 
-Flops kept in one copy (the output frame register, the event registers,
-the I2C pin synchronizer and the ``sda_oe`` register) are reset by the
-majority of the three synchronizer outputs. They leave reset with the
-second copy, and a pulse on one synchronizer output or an early or late
-release of one synchronizer does not reach them.
+Flops kept in one copy (the output frame register, the event registers
+and the ``sda_oe`` register) are reset by the majority of the three
+synchronizer outputs. They leave reset with the second copy, and a pulse on
+one synchronizer output or an early or late release of one synchronizer
+does not reach them. Each of the three I2C pin chains has its own pin
+synchronizer, reset by the output of its own reset synchronizer.
 
 The first slot
 ~~~~~~~~~~~~~~
 
 The slot counters do not run until the bunch phase is known. After the
 reset release the timing unit watches ``bx_marker``. The first slot is the
-crossing whose cycle 0 is a ``bx_marker`` cycle that follows another
+crossing whose cycle 0 is a ``bx_marker`` cycle that follows the previous
 ``bx_marker`` cycle by exactly 11 cycles. Both markers must come after the
-internal reset release, so the first slot starts at most 14 cycles plus one
-crossing after ``rst_n`` rises when the marker runs. In the first slot the
+internal reset release, so with a marker without transients the first slot
+starts at most 14 cycles plus one crossing after ``rst_n`` rises. A
+transient restarts the count, so the first slot starts at the second
+regular marker after the last transient, and a transient between the first
+two regular markers delays it by one crossing. In the first slot the
 crossing sequence number, the BX counter and the orbit counter are zero.
 
 From then on the slot counts by itself. A later marker outside cycle 0 is
@@ -230,7 +238,8 @@ A lane is either searching or locked.
   the last 16 crossings. A sighting with no such crossing is ignored.
 - The lane locks when a sighting repeats the previous candidate exactly,
   from the next orbit. If ``D >= A`` it does not lock but sets
-  ``REFUSED`` in its status and keeps searching. A sighting that differs
+  ``REFUSED`` in its status and keeps searching. ``D`` is compared with the
+  ``A`` active in the word's write crossing. A sighting that differs
   replaces the candidate, and a candidate whose expected SYNC crossing
   passes without SYNC is cleared.
 - A locked lane captures at its locked cycle whether or not the strobe
@@ -255,7 +264,14 @@ strobe, even when the word is written in the next crossing. A strobe of
 crossing ``k`` therefore gives no sighting after a ``LINK_RESET`` received in
 ``k``. A lane that drops lock for its strobe does so at the start of the
 crossing after the second faulty one, and the aligned read of that crossing
-finds it not locked.
+finds it not locked. A lane that misses SYNC on the second consecutive
+orbit drops lock at the end of cycle ``cs + 5`` of that strobe, so an
+aligned read in that cycle still finds it locked and the next one does not.
+
+``REFUSED`` stays set until the lane locks, ``LINK_RESET``,
+``LANE_REALIGN`` or a cleared ``LANE_ENABLE`` bit. While a lane searches,
+``DELAY``, ``LANE_ROTATION`` and ``LANE_CYCLE`` keep the values of its last
+lock or candidate.
 
 Aligned read
 ~~~~~~~~~~~~
@@ -273,7 +289,8 @@ crossing ``s = r - A``. A lane contributes its four channels to the frame of
 A lane that is enabled but fails the first two reads as zero and sets
 ``LANE_DOWN``. A locked lane that fails the third reads as zero, sets
 ``LANE_ERR`` and is counted as a stamp mismatch. A disabled lane reads as
-zero and sets nothing.
+zero, sets nothing and does not capture or search. It starts searching
+when it is enabled again.
 
 A lane that a commit refuses is no longer locked at the aligned read of the
 crossing in which the new ``A`` applies, so that read sets ``LANE_DOWN`` for
@@ -374,7 +391,7 @@ Status
      - A MAC slot of this crossing fell in a reload window.
    * - 3
      - ``SYNC``
-     - The crossing is the last of its orbit and carried SYNC.
+     - The crossing has BX ``N - 1``.
    * - 4
      - ``STAMP``
      - The delay line held no frame for this crossing.
@@ -407,10 +424,11 @@ Frames are of three kinds.
   a data frame, every other status bit clear except these reasons:
   ``NOT_LOADED`` when its convolution or dense slot ran with no weight set
   loaded, otherwise ``RELOAD`` when one of those slots fell in a reload
-  window, and ``SYNC`` when the crossing carried SYNC. ``NOT_LOADED`` and
-  ``RELOAD`` are never set together, so the frames of the first commit's
-  window show ``RELOAD`` and the frame read two crossings before that window
-  shows ``NOT_LOADED``.
+  window, and ``SYNC`` when the crossing has BX ``N - 1``. The pipeline
+  frame of every such crossing is empty with ``SYNC``, also before any lane
+  is locked. ``NOT_LOADED`` and ``RELOAD`` are never set together, so the
+  frames of the first commit's window show ``RELOAD`` and the frame read two
+  crossings before that window shows ``NOT_LOADED``.
 - An empty frame from the output stage has exactly ``EMPTY`` and
   ``STAMP`` set.
 
@@ -509,9 +527,11 @@ MAC slot. Lane ``n`` holds:
 The weight SRAM holds two banks of 253 words. Word ``w = 23m + q`` of a
 bank holds the weights of lanes ``10q`` to ``10q + 9`` at MAC cycle ``m``,
 lane ``10q + b`` in data bits ``6b+5:6b`` as a two's complement number.
-Data bits 63:60 and the lanes past 223 are zero. Bank 0 is at SRAM
-addresses 0 to 252 and bank 1 at 256 to 508. The other addresses exist but
-hold no weights.
+Data bits 63:60 and the lanes past 223 are zero. The block ignores the
+bits that this layout gives as zero, but a lane's four words of MAC cycles
+0 to 3 must still hold the same weight. Bank 0 is at SRAM addresses 0 to
+252 and bank 1 at 256 to 508. The other addresses exist but hold no
+weights.
 
 Latency
 -------
@@ -530,6 +550,7 @@ Output stage
 In cycle 9 of crossing ``x - 1`` the output stage reads the delay-line
 entry of sender crossing ``s = x - L``, with ``L`` as active then, and in
 cycle 0 of crossing ``x`` it presents the frame and pulses ``out_strobe``.
+``out_data`` holds the frame until the next strobe.
 
 - Counting the first slot as crossing 0, the first frame leaves in cycle
   0 of crossing 1, and ``out_strobe`` fires in cycle 0 of every crossing
@@ -541,6 +562,11 @@ cycle 0 of crossing ``x`` it presents the frame and pulses ``out_strobe``.
   dropped-frame event is counted and ``s`` is sent.
 - If the entry's stamp, valid bit or ECC fails, the frame is an empty
   ``STAMP`` frame and a stamp mismatch is counted.
+- A commit that lowers ``A``, or makes ``L`` smaller than the old
+  ``A + 5``, leaves output crossings whose sender crossing was never read
+  or whose frame reaches the delay line only in its output crossing or
+  later. Each of them sends an empty ``STAMP`` frame and counts a stamp
+  mismatch.
 
 Slow control
 ------------
@@ -553,6 +579,15 @@ Standard, Fast and Fast-mode Plus, up to 1 MHz. SCL and SDA pass through
 synchronizers and a filter that ignores any pulse shorter than 24 cycles
 (54.5 ns), then the target samples SDA on the rising edge of SCL and
 changes SDA at most 40 cycles after the falling edge of SCL.
+
+The target sees an SCL edge 24 cycles after it reaches the pin and an SDA
+edge 26 cycles after. A level first sampled at the clock edge that starts
+cycle ``k`` is seen in cycle ``k + 24`` on SCL and ``k + 26`` on SDA. A
+written byte takes effect when the target sees the SCL fall that ends its
+eighth bit, as it starts the ACK. The target writes it in the next cycle,
+and the register holds it from the cycle after. A read byte is taken from
+its register in the cycle after the target sees the SCL fall that ends the
+address byte, or the SCL rise of the controller's ACK of the byte before.
 
 - A write transfer is START, address with R/W low, the register address
   high byte, the register address low byte, then data bytes. Each data
@@ -573,7 +608,8 @@ Register access
 
 Registers are 8 bits at 16-bit byte addresses. An access to an unmapped
 address reads as zero, is not written and sets ``ERROR.UNMAPPED``, and so
-does a write to a read-only register.
+does a write to a read-only register. Bits outside a register's fields are
+not stored and read as zero.
 
 A multi-byte live value (counters, BX, orbit count) is read atomically:
 reading its lowest byte captures the whole value, and reading its other
@@ -759,16 +795,21 @@ shadow (read and write, applied at commit).
      - 0
      - 16-bit saturating counters, table below
 
-A ``WCMD`` write is refused with ``WSTATUS.REFUSED`` and
-``ERROR.ACTIVE_WRITE`` when ``WADDR`` is in the active bank. A read of
+A ``WCMD`` write is refused with ``ERROR.ACTIVE_WRITE`` when ``WADDR`` is
+in the active bank, and ends with ``DONE`` and ``REFUSED`` set. A read of
 either bank is allowed and returns the corrected word, with ``SINGLE`` or
 ``DOUBLE`` reporting what the decoder found. ``WCMD`` writes are shadow
-writes and are refused while a commit is pending. ``WDATA`` and ``WADDR``
-must not be written while ``BUSY`` is set.
+writes and are refused while a commit is pending, which leaves ``WSTATUS``
+unchanged. ``WDATA`` and ``WADDR`` must not be written while ``BUSY`` is
+set.
 
-A ``WCMD`` access is carried out only while the weight store runs no
-initialization, shadow check, ring load or shadow copy. Until then it waits
-with ``BUSY`` set, even where the loader leaves SRAM cycles free. The
+``COMMIT_STATE`` reads load from ``x_w``, switch in crossing ``x_0`` and
+copy from ``x_0 + 1`` until the commit ends. ``STATUS.LOADED`` is set from
+cycle 0 of ``x_0`` and cleared by ``LOAD_FAIL``.
+
+A ``WCMD`` access is carried out only once ``INIT_DONE`` is set and while
+the weight store runs no shadow check, ring load or shadow copy. Until then
+it waits with ``BUSY`` set, even where the loader leaves SRAM cycles free. The
 refusal of a write is decided with the bank roles of the cycle in which the
 access is carried out. A read that waited through a commit therefore
 returns the bank that ``WADDR`` names after the load and the copy, and a
@@ -817,7 +858,9 @@ one of its events occurred.
      - Bunch-phase marker errors
 
 ECC events of buffer entries that have not been written since the first
-slot are not counted.
+slot are not counted. Ring words are not reset, and the repairs that
+replace their power-up content before ``INIT_DONE`` are not counted either,
+so counter 11 reads zero after a reset with no upset.
 
 An upset in a triplicated register is counted at least once, on the counter
 of its own unit. Where the upset copy feeds the matching copy of another
@@ -841,12 +884,13 @@ cycle ``m``.
 #. Validation. The commit is refused at once, and nothing changes, when a
    commit is already pending (``COMMIT_BUSY``), when ``L`` is outside 8 to
    16, ``A`` outside 1 to 15 or ``A + 5 > L`` (``COMMIT_LATENCY``), or when
-   ``N`` is below 64 (``COMMIT_ORBIT``). Otherwise the commit is pending
-   from this write on.
+   ``N`` is below 64 (``COMMIT_ORBIT``). Each check that fails sets its
+   own bit, so one ``COMMIT`` can set several. Otherwise the commit is
+   pending from this write on.
 #. Check. The weight store reads all 253 shadow words. A double error
    refuses the commit (``COMMIT_SRAM``) and ends it. The check starts only
-   once the SRAM initialization has ended. A commit accepted before then is
-   held, not refused. It is pending from the write, ``COMMIT_STATE`` reads
+   once ``INIT_DONE`` is set. A commit accepted before then is held, not
+   refused. It is pending from the write, ``COMMIT_STATE`` reads
    check, and the check starts within two cycles of ``INIT_DONE`` rising.
 #. Armed. The reload window starts in the first crossing with BX
    ``N - 25 + A`` (active ``N`` and ``A``) that begins with the commit
@@ -966,8 +1010,9 @@ Meeting requests
      - Outcome
    * - Ring repair, ring loader, window access and scrubber on the SRAM
      - One port, served in that order. A loader word that loses the port
-       is retried in the next slot. A window access waits until no
-       initialization, check, load or copy runs, then for a free cycle.
+       is retried in the next slot. A window access waits for
+       ``INIT_DONE`` and until no check, load or copy runs, then for a free
+       cycle.
        The scrubber uses what is left.
    * - Repair and loader on the weight bus
      - Repair wins. A repair is read from the bank of the set that its
@@ -984,7 +1029,8 @@ Meeting requests
    * - ``COMMIT`` after the window start of this orbit
      - Taken for the next orbit's window.
    * - ORBIT_START early while the commit is armed
-     - The window starts at that boundary.
+     - The window starts at that boundary, where ``L``, ``A`` and ``N``
+       switch.
    * - ORBIT_START early while the loader runs
      - ``L``, ``A`` and ``N`` switch there; frames stay ``RELOAD`` until
        ``x_0``.

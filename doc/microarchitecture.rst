@@ -343,12 +343,11 @@ while the loader is idle and no check or swap pulse arrives, so it never
 takes a free cycle of the load or the copy.
 
 The rings are not reset. After the SRAM initialization their power-up
-content fails parity and is replaced by repairs from the zeroed bank. A
-triplicated flag set by the first swap after reset keeps these repairs out
-of the ring repair count. Each MAC cycle gets one repair per slot, so they
-end within 24 crossings of the initialization, well before a ``COMMIT``
-written over I2C after the reset can start a load (a write takes at least
-28 SCL periods of 48 cycles or more, given the spike filters).
+content fails parity and is replaced by repairs from the zeroed bank. Each
+MAC cycle gets one repair per slot, so a triplicated counter holds
+``INIT_DONE`` back for 26 running slots (23 groups, the slot of the last
+delivery and a partial first slot). No window access, check or load can
+therefore meet these repairs, and the repair count starts at ``INIT_DONE``.
 
 sl_frame_builder
 ~~~~~~~~~~~~~~~~

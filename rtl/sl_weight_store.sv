@@ -153,27 +153,6 @@ module sl_weight_store
       .mismatch_o(active_mismatch)
   );
 
-  // RING LOAD SEEN
-  // Until the first load after reset the rings hold power-up content, which
-  // fails parity and is replaced by repairs from the zeroed bank. Those
-  // repairs are not upsets, so counter 11 counts repairs from the first swap on.
-  logic loaded_q;
-  logic loaded_mismatch;
-
-  /* verilator lint_off PINCONNECTEMPTY */
-  // Only the voted value is used.
-  sl_tmr_reg #(
-      .WIDTH(1)
-  ) u_loaded (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .d_i       ({3{loaded_q || swap}}),
-      .q_o       (loaded_q),
-      .copies_o  (),
-      .mismatch_o(loaded_mismatch)
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
-
   // BANK OF THE SLOT BEING GRANTED
   // A repair reads the bank latched at the grant for MAC cycle 0 of its slot,
   // because reads granted in cycles 1 to 3 of x_w, after the swap, land in
@@ -222,7 +201,7 @@ module sl_weight_store
   // REPAIR QUEUE
   // A repair is read RepairDelay cycles after it arrives, which puts it on the
   // bus in its own MAC cycle of the next slot.
-  logic init_done;
+  logic sram_ready;  // SRAM initialization done
   logic repair_in;
   logic [RepairDelay-1:0] repair_valid_q;
   logic repair_mismatch;
@@ -231,7 +210,7 @@ module sl_weight_store
   logic [GroupBits-1:0] repair_group;
   logic [BankAw-1:0] repair_word;
 
-  assign repair_in = repair_i.valid && (int'(repair_i.group) < Groups) && phase.run && init_done;
+  assign repair_in = repair_i.valid && (int'(repair_i.group) < Groups) && phase.run && sram_ready;
 
   /* verilator lint_off PINCONNECTEMPTY */
   // Only the voted value is used.
@@ -271,6 +250,8 @@ module sl_weight_store
 
   assign load_in_flight = (port_q.op == StoreOpLoad) || (result_q.op == StoreOpLoad);
 
+  /* verilator lint_off PINCONNECTEMPTY */
+  // The status copies of INIT_DONE come from the ring fill below.
   sl_weight_loader #(
       .CFG(CFG)
   ) u_loader (
@@ -295,8 +276,8 @@ module sl_weight_store
       .wdata_o           (eng_wdata),
       .load_live_o       (load_live),
       .idle_o            (eng_idle),
-      .init_done_o       (init_done),
-      .init_done_copies_o(store_sts_o.init_done),
+      .init_done_o       (sram_ready),
+      .init_done_copies_o(),
       .check_done_o      (store_sts_o.check_done),
       .check_fail_o      (store_sts_o.check_fail),
       .load_done_o       (store_sts_o.load_done),
@@ -304,8 +285,48 @@ module sl_weight_store
       .copy_done_o       (store_sts_o.copy_done),
       .mismatch_o        (eng_mismatch)
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   assign store_sts_o.active_bank = active_copies;
+
+  // RING FILL
+  // The rings are not reset. After the SRAM initialization their power-up
+  // content fails parity and is replaced by repairs from the zeroed bank, one
+  // group per MAC cycle and slot. INIT_DONE waits FillSlots running slots, so
+  // these repairs end before any window access, check or load, and none of
+  // them is counted.
+  localparam int unsigned FillSlots = Groups + 3;
+  localparam int unsigned FillW = $clog2(FillSlots + 1);
+
+  logic [FillW-1:0] fill_q;
+  logic [FillW-1:0] fill_d;
+  logic [2:0][FillW-1:0] fill_copies;
+  logic fill_mismatch;
+  logic init_done;
+
+  always_comb begin
+    fill_d = fill_q;
+    if (sram_ready && phase.run && grant_mac == '0 && !init_done) begin
+      fill_d = fill_q + 1'b1;
+    end
+  end
+
+  sl_tmr_reg #(
+      .WIDTH(FillW)
+  ) u_fill (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .d_i       ({3{fill_d}}),
+      .q_o       (fill_q),
+      .copies_o  (fill_copies),
+      .mismatch_o(fill_mismatch)
+  );
+
+  assign init_done = fill_q == FillW'(FillSlots);
+
+  for (genvar k = 0; k < 3; k++) begin : g_init_done
+    assign store_sts_o.init_done[k] = fill_copies[k] == FillW'(FillSlots);
+  end
 
   // WEIGHT WINDOW
   win_state_e win_q;
@@ -323,7 +344,7 @@ module sl_weight_store
   // A window access waits while the store initializes, checks, loads or
   // copies. It then never meets a half-copied bank, and a write is refused
   // by the bank roles of the cycle in which it is served.
-  assign win_open = eng_idle && !check && !swap;
+  assign win_open = init_done && eng_idle && !check && !swap;
   assign win_refuse = wreq_i.write && (wreq_i.addr[BankAw] == active_q);
   assign win_req = (win_q == WinIdle) && wreq_i.valid && win_open && !win_refuse;
 
@@ -423,7 +444,7 @@ module sl_weight_store
   sl_weight_scrub u_scrub (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .enable_i      (init_done),
+      .enable_i      (sram_ready),
       .read_grant_i  (grant_scrub),
       .wb_grant_i    (grant_wb),
       .write_grant_i (other_write),
@@ -611,7 +632,7 @@ module sl_weight_store
   end
 
   assign wbus_o.word = word_q;
-  assign repair_delivered = (result_q.op == StoreOpRepair) && !read_double && loaded_q;
+  assign repair_delivered = (result_q.op == StoreOpRepair) && !read_double && init_done;
 
   // EVENTS
   // Copies leave reset up to a cycle apart and disagree until the last one
@@ -621,7 +642,7 @@ module sl_weight_store
   logic [1:0] released_q;
   logic tmr_mismatch;
 
-  assign tmr_mismatch = active_mismatch || loaded_mismatch || slot_bank_mismatch ||
+  assign tmr_mismatch = active_mismatch || fill_mismatch || slot_bank_mismatch ||
                         repair_mismatch || eng_mismatch || win_mismatch || scrub_mismatch ||
                         port_mismatch || result_mismatch || bus_mismatch;
 
@@ -700,9 +721,9 @@ module sl_weight_store
   endfunction
 
   // A request sampled before a reset would be compared with the pipeline after
-  // it, so the checks start only once the initialization is done again.
+  // it, so the checks start only once the SRAM initialization is done again.
   a_repair_grant :
-  assert property (@(posedge clk_i) disable iff (rst_ni != 3'b111) init_done && $past(
+  assert property (@(posedge clk_i) disable iff (rst_ni != 3'b111) sram_ready && $past(
       repair_in, RequestToBus - ReadAhead
   ) |-> grant_repair && port_d.addr[BankAw-1:0] == repair_target(
       $past(phase.cyc, RequestToBus - ReadAhead), $past(repair_i.group, RequestToBus - ReadAhead)
@@ -712,13 +733,13 @@ module sl_weight_store
       repair_in, RequestToBus - ReadAhead
   ));
   a_repair_bus :
-  assert property (@(posedge clk_i) disable iff (rst_ni != 3'b111) init_done && $past(
+  assert property (@(posedge clk_i) disable iff (rst_ni != 3'b111) sram_ready && $past(
       repair_in, RequestToBus
   ) |-> wbus_o.valid == {3{!$past(
       read_double
   )}});
   a_repair_bus_group :
-  assert property (@(posedge clk_i) disable iff (rst_ni != 3'b111) init_done && $past(
+  assert property (@(posedge clk_i) disable iff (rst_ni != 3'b111) sram_ready && $past(
       repair_in, RequestToBus
   ) && wbus_o.valid != '0 |-> wbus_o.group == {3{$past(
       repair_i.group, RequestToBus

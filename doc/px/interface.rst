@@ -129,10 +129,13 @@ The first slot
 
 After the reset release the timing unit watches ``bx_marker``. The first
 slot is the crossing whose cycle 0 is a ``bx_marker`` cycle that follows
-another ``bx_marker`` cycle by exactly 8 cycles. Both markers must come
-after the internal reset release. In the first slot the crossing sequence
-number, the BX counter, the orbit counter and the event counter are zero,
-and the buffer starts filling (the start crossing ``s`` is 0).
+the previous ``bx_marker`` cycle by exactly 8 cycles. Both markers must
+come after the internal reset release. A transient restarts the count, so
+the first slot starts at the second regular marker after the last
+transient, and a transient between the first two regular markers delays it
+by one crossing. In the first slot the crossing sequence number, the BX
+counter, the orbit counter and the event counter are zero, and the buffer
+starts filling (the start crossing ``s`` is 0).
 ``STATUS.RUNNING`` is set from the first slot on.
 
 From then on the slot counts by itself. A later marker outside cycle 0 is
@@ -260,12 +263,18 @@ Flow control
 ~~~~~~~~~~~~
 
 Each lane has an input FIFO of 8 records and writes 4 records per crossing
-into its memory. ``hit_ready[g]`` is high while the lane can take a record,
-which is always the case while the lane has space for it in its FIFO.
-Dropped records take no FIFO space. A drain that offers at most 4 records
-in every crossing never sees ``hit_ready`` low while the slot runs. The
-memory is never the cause of backpressure: a full memory drops records
-instead.
+into its memory. A record taken in cycle ``h`` is held in the lane's port
+register in cycle ``h + 1`` and in its check register in cycle ``h + 2``,
+where it is dropped or enters the FIFO. The oldest record leaves the FIFO
+in each write slot (cycles 0, 2, 4 and 6) that follows a cycle in which the
+FIFO held a record. While the slot runs, ``hit_ready[g]`` is high in a
+cycle when, in the cycle before, the records in the FIFO, in the port and
+check registers and taken in that cycle, less one leaving the FIFO in that
+cycle, were fewer than 8, and in cycle 1 of the start crossing after a
+RESYNC. A record under check therefore holds its place until it is dropped.
+A drain that offers at most 4 records in every crossing never sees
+``hit_ready`` low while the slot runs. The memory is never the cause of
+backpressure: a full memory drops records instead.
 
 Closing
 ~~~~~~~
@@ -423,10 +432,11 @@ A RESYNC decoded in crossing ``r`` restarts the buffer at crossing
 ``s = r + 1``:
 
 - The event being sent ends at once with a trailer that has ``RESYNC``
-  set, carries the hit count and CRC of the words sent, and keeps its other
-  flags. A record whose read is still under way is not sent. An event
-  whose header has not yet been written is dropped with the queue. Words
-  already in the output FIFO are sent.
+  set, carries the hit count and CRC of the words sent, and keeps the flags
+  gathered so far. ``TRUNCATED`` is set only if the readout had reached
+  ``SIZE_LIMIT`` before the cut. A record whose read is still under way is
+  not sent. An event whose header has not yet been written is dropped with
+  the queue. Words already in the output FIFO are sent.
 - Queued entries and skip runs are dropped, and so are the records held in
   the lane FIFOs and memories. A record taken in cycle 6 or 7 of crossing
   ``r`` is not yet checked when the RESYNC takes effect, so it is dropped
@@ -471,6 +481,15 @@ than 18 cycles (56.25 ns). The target samples SDA on the rising edge of SCL
 and changes SDA at most 40 cycles after the falling edge of SCL. It runs up
 to 1 MHz.
 
+The target sees an SCL edge 18 cycles after it reaches the pin and an SDA
+edge 20 cycles after. A level first sampled at the clock edge that starts
+cycle ``k`` is seen in cycle ``k + 18`` on SCL and ``k + 20`` on SDA. A
+written byte takes effect when the target sees the SCL fall that ends its
+eighth bit, as it starts the ACK. The target writes it in the next cycle,
+and the register holds it from the cycle after. A read byte is taken from
+its register in the cycle after the target sees the SCL fall that ends the
+address byte, or the SCL rise of the controller's ACK of the byte before.
+
 - A write transfer is START, address with R/W low, the register address
   high byte, the register address low byte, then data bytes. Each data
   byte is written to the current register address, which then increments.
@@ -489,11 +508,12 @@ Register access
 
 Registers are 8 bits at 16-bit byte addresses. An access to an unmapped
 address reads as zero, is not written and sets ``ERROR.UNMAPPED``, and so
-does a write to a read-only register. A multi-byte live value (counters,
-BX, orbit count, event counter) is read atomically: reading its lowest
-byte captures the whole value, and reading its other bytes returns the
-captured value. Shadow registers can be written at any time and take
-effect at the next RESYNC.
+does a write to a read-only register. Bits outside a register's fields are
+not stored and read as zero. A multi-byte live value (counters, BX, orbit
+count, event counter) is read atomically: reading its lowest byte captures
+the whole value, and reading its other bytes returns the captured value.
+Shadow registers can be written at any time and take effect at the next
+RESYNC.
 
 Register map
 ~~~~~~~~~~~~

@@ -231,6 +231,12 @@ module sl_commit_env_fv
       // Check
       if (commit_o == CommitIdle) assert (eng inside {EngInit, EngIdle});
       if (eng == EngInit) assert (commit_o inside {CommitIdle, CommitCheck} && !check_started);
+      assert (32'(u_store.fill_q) <= CFG.wgroups + 3);
+      if (eng == EngInit) assert (u_store.fill_q == '0);
+      if (!u_store.init_done) begin
+        assert (eng inside {EngInit, EngIdle} && !check_started && !check_pulse && !swap_pulse);
+        assert (commit_o inside {CommitIdle, CommitCheck});
+      end
       if (eng == EngCheck) assert (commit_o == CommitCheck && check_started);
       if (check_pulse) assert (commit_o == CommitCheck && eng == EngIdle && check_started);
       if (check_done_pulse || check_fail_pulse) assert (commit_o == CommitCheck && check_started);

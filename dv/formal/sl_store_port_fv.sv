@@ -63,7 +63,7 @@ module sl_store_port_fv
   sl_store_sts_t sts;
   sl_wrsp_t wrsp;
   logic active;
-  logic init_done;
+  logic sram_ready;  // repairs are served from the end of the SRAM initialization
 
   // STIMULUS
   for (genvar k = 0; k < 3; k++) begin : g_tick
@@ -91,7 +91,7 @@ module sl_store_port_fv
   /* verilator lint_on PINCONNECTEMPTY */
 
   assign active = sts.active_bank[0];
-  assign init_done = sts.init_done[0];
+  assign sram_ready = u_dut.sram_ready;
 
   // PORT GRANTS
   logic [Requesters-1:0] grants;
@@ -124,7 +124,7 @@ module sl_store_port_fv
   logic delivered;
 
   always_comb begin
-    request.valid = repair_i.valid && repair_i.group < GroupW'(Groups) && run_i && init_done;
+    request.valid = repair_i.valid && repair_i.group < GroupW'(Groups) && run_i && sram_ready;
     request.group = repair_i.group;
     request.mac   = mac_of(cyc_i) == '0 ? CycleW'(SlotCycles - 1) : mac_of(cyc_i) - 1'b1;
   end
