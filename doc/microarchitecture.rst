@@ -307,7 +307,10 @@ Inputs: ``features_i``, ``tick_i``, ``slot_i``, ``cfg_switch_i``, ``fcfg_i``
 (shadow), ``wbus_i`` (``sl_types#(CFG)::wbus_t``). Outputs: ``acc_o`` (``sl_types#(CFG)::acc_t``,
 context adds ``weight_err`` and the merged ``slot``), ``repair_o``
 (``sl_types#(CFG)::repair_t``), ``evt_o``. It keeps triplicated active copies of the
-convolution biases and shift.
+convolution biases and shift. The activation buffer's bank select, the MAC
+cycle of the context pipeline and the slot state taken in MAC cycle 0 each
+steer two frames in one cycle, so they are triplicated as well and voted
+where they are used.
 
 Each lane's ring rotates every cycle, so its head holds the word of the
 current MAC cycle. When ``wbus_i`` is valid (majority of its three copies)
@@ -415,6 +418,10 @@ Hardening map
    * - Weight rings
      - parity, reload from the SRAM
      - at most one frame spoiled, and it is flagged
+   * - MAC array bank select, MAC cycle and slot state, and every select
+       of a protected word
+     - TMR, voted at the point of use
+     - outvoted, no frame affected
    * - Pipeline, operand and product registers, context
      - none
      - at most one frame spoiled

@@ -81,28 +81,55 @@ module sl_mac_array
   /* verilator lint_on PINCONNECTEMPTY */
 
   // PHASE STROBES
-  // Decoded one cycle ahead and registered, with copies per lane group and
-  // per tile to keep the fan-out of each strobe flop small.
-  logic [CycleW-1:0] mac_q;
+  // Decoded one cycle ahead from the voted timebase and registered. The bank
+  // select and the MAC cycle each steer two frames in one cycle, so they are
+  // triplicated and voted at their point of use. The other strobes have
+  // copies per lane group and per tile to keep the fan-out of each flop small.
+  logic [CycleW-1:0] mac_q;  // voted MAC cycle
+  logic bank_q;  // voted crossing parity, selects the write bank
   logic [Groups-1:0] lane_conv_q;
   logic [Tiles-1:0][PosW-1:0] window_pos_q;
   logic [StepW-1:0] dense_step_q;
-  logic bank_q;  // crossing parity, selects the write bank
   logic act_we_q;
   logic [PosW-1:0] act_pos_q;
   logic acc_first_q;
+  logic mac_mismatch;
+  logic bank_mismatch;
 
   assign cyc_next = (tick.cyc == LastCycle) ? '0 : tick.cyc + CycleW'(1);
   assign mac_next = (cyc_next >= CycMac0) ? cyc_next - CycMac0 :
       cyc_next + CycleW'(CFG.slot_cycles) - CycMac0;
   assign bank_next = tick.seq[0] ^ (cyc_next == '0);
 
+  /* verilator lint_off PINCONNECTEMPTY */
+  // The copies load every cycle and are only needed through the vote.
+  sl_tmr_reg #(
+      .WIDTH(CycleW)
+  ) u_mac_cycle (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .d_i       ('{default: mac_next}),
+      .q_o       (mac_q),
+      .copies_o  (),
+      .mismatch_o(mac_mismatch)
+  );
+
+  sl_tmr_reg #(
+      .WIDTH(1)
+  ) u_bank (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .d_i       ('{default: bank_next}),
+      .q_o       (bank_q),
+      .copies_o  (),
+      .mismatch_o(bank_mismatch)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
   always_ff @(posedge clk_i) begin
-    mac_q <= mac_next;
     lane_conv_q <= {Groups{mac_next < CycleW'(ConvCycles)}};
     window_pos_q <= {Tiles{mac_next[PosW-1:0]}};
     dense_step_q <= (mac_next >= CycleW'(ConvCycles)) ? StepW'(mac_next - CycleW'(ConvCycles)) : '0;
-    bank_q <= bank_next;
     act_we_q <= (mac_next >= CycleW'(WriteLag)) && (mac_next < CycleW'(WriteLag + ConvCycles));
     act_pos_q <= PosW'(mac_next - CycleW'(WriteLag));
     acc_first_q <= (mac_next == CycleW'(AccFirst));
@@ -343,9 +370,13 @@ module sl_mac_array
   // FRAME CONTEXT
   // The convolution slot state and weight errors are gathered in MAC cycles
   // 0 to 3, the context is taken in cycle 4 while features_i still holds the
-  // frame, and the dense slot and errors are added one slot later.
+  // frame, and the dense slot and errors are added one slot later. The slot
+  // state taken in cycle 0 is the convolution slot of one frame and the dense
+  // slot of another, so it is triplicated with voter feedback.
   logic [1:0] slot_vote;
-  logic [1:0] conv_slot_q;
+  logic [1:0] conv_slot_next;
+  logic [1:0] conv_slot_q;  // voted
+  logic conv_slot_mismatch;
   logic conv_err_q;
   sl_ctx_t conv_ctx_q;
   sl_ctx_t dense_ctx_q;
@@ -373,11 +404,24 @@ module sl_mac_array
     return dense_slot;
   endfunction
 
-  always_ff @(posedge clk_i) begin
-    if (mac_q == '0) begin
-      conv_slot_q <= slot_vote;
-    end
+  assign conv_slot_next = (mac_q == '0) ? slot_vote : conv_slot_q;
 
+  /* verilator lint_off PINCONNECTEMPTY */
+  // The copies are only needed through the vote.
+  sl_tmr_reg #(
+      .WIDTH(2),
+      .RESET_VALUE(SlotUnloaded)
+  ) u_conv_slot (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .d_i       ('{default: conv_slot_next}),
+      .q_o       (conv_slot_q),
+      .copies_o  (),
+      .mismatch_o(conv_slot_mismatch)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  always_ff @(posedge clk_i) begin
     conv_err_q <= (mac_q == CycleW'(1)) ? fail_q : conv_err_q || fail_q;
 
     if (mac_q == CycleW'(CtxLoad)) begin
@@ -399,13 +443,22 @@ module sl_mac_array
   assign acc_o = acc_out_q;
 
   // EVENTS
+  // The copies of the phase strobes and of the slot state leave reset up to a
+  // cycle apart and disagree until the last one has loaded, so their
+  // mismatches are counted from the third cycle on.
   logic tmr_evt_q;
+  logic [1:0] released_q;
+  logic strobe_mismatch;
+
+  assign strobe_mismatch = mac_mismatch || bank_mismatch || conv_slot_mismatch;
 
   always_ff @(posedge clk_i or negedge rst_vote_ni) begin
     if (!rst_vote_ni) begin
-      tmr_evt_q <= 1'b0;
+      tmr_evt_q  <= 1'b0;
+      released_q <= '0;
     end else begin
-      tmr_evt_q <= cfg_mismatch || switch_mismatch;
+      tmr_evt_q  <= cfg_mismatch || switch_mismatch || (strobe_mismatch && released_q[1]);
+      released_q <= {released_q[0], 1'b1};
     end
   end
 

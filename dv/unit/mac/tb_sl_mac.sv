@@ -17,6 +17,7 @@ module tb_sl_mac;
   localparam int Depth = int'(CFG.ring_depth);
   localparam int ConvCycles = int'(CFG.conv_cycles);
   localparam int Filters = int'(CFG.num_filters);
+  localparam int Tiles = int'(CFG.num_tiles);
   localparam int Pairs = int'(CFG.num_tiles * CFG.num_filters);
   localparam int Side = 4;  // tile rows and columns
   localparam int Kernel = 3;
@@ -105,6 +106,144 @@ module tb_sl_mac;
     end
   end
 
+  // FLOP UPSETS
+  // One bit of a MAC flop is inverted in the middle of a cycle, after the
+  // inputs of that cycle are driven. The first targets are the copies of the
+  // triplicated strobes, the others single flops.
+  typedef enum int {
+    FfBank,
+    FfMacCycle,
+    FfConvSlot,
+    FfLaneConv,
+    FfWindowPos,
+    FfDenseStep,
+    FfActWe,
+    FfActPos,
+    FfAccFirst,
+    FfConvErr,
+    FfFail,
+    FfConvCtx,
+    FfDenseCtx,
+    FfAccOut,
+    FfActQ,
+    FfWeightQ,
+    FfProdQ,
+    FfConvSum,
+    FfDenseSum,
+    FfAcc,
+    FfBiased,
+    FfScaled,
+    FfActMem,
+    FfNone
+  } ff_target_e;
+
+  localparam int FfTargets = int'(FfNone);
+  localparam int FfFirstSingle = int'(FfLaneConv);
+  localparam int PosW = $clog2(ConvCycles);
+  localparam int StepW = $clog2(Depth - ConvCycles);
+  localparam int DenseSumW = ProdW + $clog2(Width);
+
+  ff_target_e ff_target = FfNone;
+  int ff_copy;  // copy of a triplicated strobe, or bank of the activation buffer
+  int ff_index;  // lane, group, tile, pair, latent or buffer entry
+  int ff_bit;
+  logic ff_before;
+  logic ff_after;
+  bit ff_done;
+  event ff_ev;
+
+  // Copies of the bank select, the MAC cycle and the convolution slot state
+  for (genvar k = 0; k < 3; k++) begin : g_ff_copy
+    always @(ff_ev) begin
+      if (ff_copy == k) begin
+        case (ff_target)
+          FfBank: begin
+            ff_before = u_dut.u_bank.g_copy[k].copy_q;
+            u_dut.u_bank.g_copy[k].copy_q = ~u_dut.u_bank.g_copy[k].copy_q;
+            ff_after = u_dut.u_bank.g_copy[k].copy_q;
+            ff_done = 1'b1;
+          end
+          FfMacCycle: begin
+            ff_before = u_dut.u_mac_cycle.g_copy[k].copy_q[ff_bit];
+            u_dut.u_mac_cycle.g_copy[k].copy_q[ff_bit] = ~ff_before;
+            ff_after = u_dut.u_mac_cycle.g_copy[k].copy_q[ff_bit];
+            ff_done = 1'b1;
+          end
+          FfConvSlot: begin
+            ff_before = u_dut.u_conv_slot.g_copy[k].copy_q[ff_bit];
+            u_dut.u_conv_slot.g_copy[k].copy_q[ff_bit] = ~ff_before;
+            ff_after = u_dut.u_conv_slot.g_copy[k].copy_q[ff_bit];
+            ff_done = 1'b1;
+          end
+          default: ;
+        endcase
+      end
+    end
+  end
+
+  // Operand and product registers of one lane
+  for (genvar n = 0; n < Lanes; n++) begin : g_ff_lane
+    always @(ff_ev) begin
+      if (ff_index == n) begin
+        case (ff_target)
+          FfActQ: begin
+            ff_before = u_dut.g_lane[n].u_lane.act_q[ff_bit];
+            u_dut.g_lane[n].u_lane.act_q[ff_bit] = ~ff_before;
+            ff_after = u_dut.g_lane[n].u_lane.act_q[ff_bit];
+            ff_done = 1'b1;
+          end
+          FfWeightQ: begin
+            ff_before = u_dut.g_lane[n].u_lane.weight_q[ff_bit];
+            u_dut.g_lane[n].u_lane.weight_q[ff_bit] = ~ff_before;
+            ff_after = u_dut.g_lane[n].u_lane.weight_q[ff_bit];
+            ff_done = 1'b1;
+          end
+          FfProdQ: begin
+            ff_before = u_dut.g_lane[n].u_lane.prod_q[ff_bit];
+            u_dut.g_lane[n].u_lane.prod_q[ff_bit] = ~ff_before;
+            ff_after = u_dut.g_lane[n].u_lane.prod_q[ff_bit];
+            ff_done = 1'b1;
+          end
+          default: ;
+        endcase
+      end
+    end
+  end
+
+  // Strobes, context, tree and requantization registers, activation buffer
+  `define SL_FF_FLIP(target) \
+  begin \
+    ff_before = target; \
+    target = ~target; \
+    ff_after = target; \
+    ff_done = 1'b1; \
+  end
+
+  always @(ff_ev) begin
+    case (ff_target)
+      FfLaneConv: `SL_FF_FLIP(u_dut.lane_conv_q[ff_index])
+      FfWindowPos: `SL_FF_FLIP(u_dut.window_pos_q[ff_index][ff_bit])
+      FfDenseStep: `SL_FF_FLIP(u_dut.dense_step_q[ff_bit])
+      FfActWe: `SL_FF_FLIP(u_dut.act_we_q)
+      FfActPos: `SL_FF_FLIP(u_dut.act_pos_q[ff_bit])
+      FfAccFirst: `SL_FF_FLIP(u_dut.acc_first_q)
+      FfConvErr: `SL_FF_FLIP(u_dut.conv_err_q)
+      FfFail: `SL_FF_FLIP(u_dut.fail_q)
+      FfConvCtx: `SL_FF_FLIP(u_dut.conv_ctx_q[ff_bit])
+      FfDenseCtx: `SL_FF_FLIP(u_dut.dense_ctx_q[ff_bit])
+      FfAccOut: `SL_FF_FLIP(u_dut.acc_out_q[ff_bit])
+      FfConvSum: `SL_FF_FLIP(u_dut.conv_sum_q[ff_index][ff_bit])
+      FfDenseSum: `SL_FF_FLIP(u_dut.dense_sum_q[ff_index][ff_bit])
+      FfAcc: `SL_FF_FLIP(u_dut.acc_q[ff_index][ff_bit])
+      FfBiased: `SL_FF_FLIP(u_dut.u_requant.biased_q[ff_index][ff_bit])
+      FfScaled: `SL_FF_FLIP(u_dut.u_requant.scaled_q[ff_index][ff_bit])
+      FfActMem: `SL_FF_FLIP(u_dut.u_act_buffer.bank_q[ff_copy][ff_index][ff_bit])
+      default: ;
+    endcase
+  end
+
+  `undef SL_FF_FLIP
+
   // MODEL STATE
   int errors = 0;
   int wconv[Pairs][Taps];
@@ -143,6 +282,15 @@ module tb_sl_mac;
   int slot_fixed = -1;  // -1 gives a random slot state per crossing
   bit corrupt_copies = 1'b0;
   bit measure_util = 1'b0;
+
+  // Flip trials: frames that differ from the model while a trial runs are
+  // gathered here instead of failing, and counted when it ends.
+  bit trial_on = 1'b0;
+  bit trial_frames[int];
+  int ff_trials[FfTargets];
+  int ff_one[FfTargets];  // trials that spoiled one frame
+  int ff_many[FfTargets];  // trials that spoiled more than one
+  int ff_most[FfTargets];  // most frames spoiled by one trial
 
   // Expected values carried to the next cycle
   bit exp_rep_known = 1'b1;
@@ -324,6 +472,12 @@ module tb_sl_mac;
     if (errors <= 30) $display("FAIL %s (crossing %0d cycle %0d)", what, xing, cyc);
   endfunction
 
+  // A result of frame x differs from the model
+  function automatic void spoiled(int x, string what);
+    if (trial_on) trial_frames[x] = 1'b1;
+    else fail(what);
+  endfunction
+
   // ONE CYCLE
   // Runs between clock edges: checks the outputs of this cycle, then drives
   // the inputs and updates the model for the edge that ends it.
@@ -372,16 +526,16 @@ module tb_sl_mac;
           int want;
           want = conv_acc(slot_x - 1, p, mac - 3);
           if ($signed(u_dut.conv_sum_q[p]) !== want) begin
-            fail($sformatf(
-                 "conv sum frame %0d pair %0d j %0d: %0d expected %0d",
-                 slot_x - 1,
-                 p,
-                 mac - 3,
-                 $signed(
-                     u_dut.conv_sum_q[p]
-                 ),
-                 want
-                 ));
+            spoiled(slot_x - 1, $sformatf(
+                    "conv sum frame %0d pair %0d j %0d: %0d expected %0d",
+                    slot_x - 1,
+                    p,
+                    mac - 3,
+                    $signed(
+                        u_dut.conv_sum_q[p]
+                    ),
+                    want
+                    ));
           end
         end
         conv_checked++;
@@ -400,30 +554,30 @@ module tb_sl_mac;
       if (exp_acc_valid && acc !== exp_acc) begin
         for (int g = 0; g < Latents; g++) begin
           if (acc.acc[g] !== exp_acc.acc[g]) begin
-            fail($sformatf(
-                 "frame %0d latent %0d: acc %0d expected %0d",
-                 xing - 4,
-                 g,
-                 $signed(
-                     acc.acc[g]
-                 ),
-                 $signed(
-                     exp_acc.acc[g]
-                 )
-                 ));
+            spoiled(xing - 4, $sformatf(
+                    "frame %0d latent %0d: acc %0d expected %0d",
+                    xing - 4,
+                    g,
+                    $signed(
+                        acc.acc[g]
+                    ),
+                    $signed(
+                        exp_acc.acc[g]
+                    )
+                    ));
           end
         end
         if (acc.ctx !== exp_acc.ctx) begin
-          fail($sformatf(
-               "frame %0d context %h expected %h (weight_err %b/%b slot %0d/%0d)",
-               xing - 4,
-               acc.ctx,
-               exp_acc.ctx,
-               acc.ctx.weight_err,
-               exp_acc.ctx.weight_err,
-               acc.ctx.slot,
-               exp_acc.ctx.slot
-               ));
+          spoiled(xing - 4, $sformatf(
+                  "frame %0d context %h expected %h (weight_err %b/%b slot %0d/%0d)",
+                  xing - 4,
+                  acc.ctx,
+                  exp_acc.ctx,
+                  acc.ctx.weight_err,
+                  exp_acc.ctx.weight_err,
+                  acc.ctx.slot,
+                  exp_acc.ctx.slot
+                  ));
         end
       end
     end
@@ -595,6 +749,126 @@ module tb_sl_mac;
     @(cycle_done);
   endtask
 
+  function automatic string ff_name(int t);
+    ff_target_e target;
+    target = ff_target_e'(t);
+    return target.name();
+  endfunction
+
+  // Flips one bit of a MAC flop in MAC cycle m and checks that at most one
+  // frame differs from the model in the next four crossings, by which time
+  // every frame that was in the array at the flip has been checked. A copy of
+  // a triplicated register must spoil no frame and raise one TMR event. The
+  // copy and bit are given for the triplicated targets, and lane, bit and
+  // the other indices of single flops are drawn here.
+  task automatic flip_trial(ff_target_e target, int copy, int bit_index, int m);
+    bit tmr;
+    int limit;
+    int count;
+    string list;
+    tmr   = int'(target) < FfFirstSingle;
+    limit = tmr ? 0 : 1;
+    wait_mac(m);
+    ff_copy  = copy;
+    ff_index = 0;
+    ff_bit   = bit_index;
+    case (target)
+      FfLaneConv: ff_index = $urandom_range(Groups - 1);
+      FfWindowPos: begin
+        ff_index = $urandom_range(Tiles - 1);
+        ff_bit   = $urandom_range(PosW - 1);
+      end
+      // A step past the last dense cycle would stop the run on a range assertion
+      FfDenseStep:
+      do
+        ff_bit = $urandom_range(StepW - 1);
+      while ((int'(u_dut.dense_step_q) ^ (1 << ff_bit)) >= Depth - ConvCycles);
+      FfActPos: ff_bit = $urandom_range(PosW - 1);
+      FfConvCtx, FfDenseCtx: ff_bit = $urandom_range($bits(sl_ctx_t) - 1);
+      FfAccOut: ff_bit = $urandom_range($bits(acc_t) - 1);
+      FfActQ: begin
+        ff_index = $urandom_range(Lanes - 1);
+        ff_bit   = $urandom_range(ActW - 1);
+      end
+      FfWeightQ: begin
+        ff_index = $urandom_range(Lanes - 1);
+        ff_bit   = $urandom_range(WeightW - 1);
+      end
+      FfProdQ: begin
+        ff_index = $urandom_range(Lanes - 1);
+        ff_bit   = $urandom_range(ProdW - 1);
+      end
+      // Sums and biased sums take bits at or above the shift of 6 of the
+      // trials, since a lower bit is mostly rounded away
+      FfConvSum: begin
+        ff_index = $urandom_range(Pairs - 1);
+        ff_bit   = $urandom_range(ConvAccW - 1, 6);
+      end
+      FfDenseSum: begin
+        ff_index = $urandom_range(Latents - 1);
+        ff_bit   = $urandom_range(DenseSumW - 1);
+      end
+      FfAcc: begin
+        ff_index = $urandom_range(Latents - 1);
+        ff_bit   = $urandom_range(DenseAccW - 1);
+      end
+      FfBiased: begin
+        ff_index = $urandom_range(Pairs - 1);
+        ff_bit   = $urandom_range(ConvAccW, 6);
+      end
+      FfScaled: begin
+        ff_index = $urandom_range(Pairs - 1);
+        ff_bit   = $urandom_range(ConvAccW);
+      end
+      FfActMem: begin
+        ff_copy  = $urandom_range(1);
+        ff_index = $urandom_range(Acts - 1);
+        ff_bit   = $urandom_range(ActW - 1);
+      end
+      default: ;
+    endcase
+    trial_frames.delete();
+    trial_on  = 1'b1;
+    ff_done   = 1'b0;
+    ff_target = target;
+    ->ff_ev;
+    #0.01;
+    ff_target = FfNone;
+    if (!ff_done || ff_after !== ~ff_before) begin
+      fail($sformatf(
+           "flip of %s copy %0d index %0d bit %0d did not take",
+           target.name(),
+           ff_copy,
+           ff_index,
+           ff_bit
+           ));
+    end
+    // The lone copy is seen in this cycle and reported in the next
+    if (tmr) exp_evt = 1'b1;
+    run_crossings(4);
+    trial_on = 1'b0;
+    count = trial_frames.num();
+    ff_trials[target]++;
+    if (count == 1) ff_one[target]++;
+    if (count > 1) ff_many[target]++;
+    if (count > ff_most[target]) ff_most[target] = count;
+    if (count > limit) begin
+      list = "";
+      foreach (trial_frames[x]) list = {list, $sformatf(" %0d", x)};
+      fail($sformatf(
+           "flip of %s copy %0d index %0d bit %0d in MAC cycle %0d spoiled %0d frames (%s ), at most %0d allowed",
+           target.name(),
+           ff_copy,
+           ff_index,
+           ff_bit,
+           m,
+           count,
+           list,
+           limit
+           ));
+    end
+  endtask
+
   function automatic conv_cfg_t random_cfg(int shift, int bias_span);
     conv_cfg_t result;
     result.shift = shift;
@@ -666,6 +940,7 @@ module tb_sl_mac;
   initial begin
     conv_cfg_t cfg_value;
     int padded;
+    int single_spoiling;
 
     cfg_switch = '0;
     wbus = '0;
@@ -743,6 +1018,36 @@ module tb_sl_mac;
       run_crossings(4);
     end
 
+    // Flips of every copy of the activation buffer's bank select in every
+    // cycle of a slot, twice, then of every copy and bit of the MAC cycle and
+    // the convolution slot state, each flip in a slot of its own. A moderate
+    // shift keeps most activations off zero and off the clamp, so that a
+    // flip in a convolution register shows in the frame.
+    config_switch(random_cfg(6, 3000), 1'b0);
+    for (int round = 0; round < 2; round++) begin
+      for (int k = 0; k < 3; k++) begin
+        for (int m = 0; m < Depth; m++) flip_trial(FfBank, k, 0, m);
+      end
+    end
+    for (int k = 0; k < 3; k++) begin
+      for (int b = 0; b < 2; b++) begin
+        for (int m = 0; m < Depth; m++) flip_trial(FfConvSlot, k, b, m);
+      end
+    end
+    for (int k = 0; k < 3; k++) begin
+      for (int b = 0; b < CycleW; b++) begin
+        for (int m = 0; m < Depth; m++) flip_trial(FfMacCycle, k, b, m);
+      end
+    end
+
+    // Flips of the single strobes, context, lane, tree and requantization
+    // registers and the activation buffer in every cycle of a slot, twice
+    for (int t = FfFirstSingle; t < FfTargets; t++) begin
+      for (int round = 0; round < 2; round++) begin
+        for (int m = 0; m < Depth; m++) flip_trial(ff_target_e'(t), 0, 0, m);
+      end
+    end
+
     // Reload of extreme weights while frames run, with flips in words the
     // bus delivers in the same cycle
     make_weights(1);
@@ -812,6 +1117,24 @@ module tb_sl_mac;
         || util_products != Products - padded) begin
       fail("multiplier utilization");
     end
+    single_spoiling = 0;
+    for (int t = 0; t < FfTargets; t++) begin
+      $display(
+          "tb_sl_mac: flips of %s: %0d, %0d spoiled one frame, %0d more than one, at most %0d frames spoiled",
+          ff_name(t), ff_trials[t], ff_one[t], ff_many[t], ff_most[t]);
+      if (t >= FfFirstSingle) single_spoiling += ff_one[t];
+    end
+    if (ff_trials[FfBank] != 6 * Depth || ff_trials[FfConvSlot] != 6 * Depth
+        || ff_trials[FfMacCycle] != 3 * CycleW * Depth) begin
+      fail("flips of the triplicated strobes missing");
+    end
+    for (int t = FfFirstSingle; t < FfTargets; t++) begin
+      if (ff_trials[t] != 2 * Depth) fail($sformatf("flips of %s missing", ff_name(t)));
+    end
+    // The single flops show that a flip seen by the checks is caught as a spoiled frame
+    if (single_spoiling < Depth * (FfTargets - FfFirstSingle) / 2) begin
+      fail("flips of single flops spoiled too few frames");
+    end
     if (frames_checked < 150) fail("too few frames checked");
     if (werr_frames < 12) fail("too few frames with weight errors");
     if (repairs_checked < 12) fail("too few repairs checked");
@@ -822,7 +1145,7 @@ module tb_sl_mac;
   end
 
   initial begin
-    #200000;
+    #400000;
     $display("tb_sl_mac: FAIL (timeout)");
     $finish;
   end
