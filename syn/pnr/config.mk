@@ -24,4 +24,12 @@ export VERILOG_TOP_PARAMS = CFG '{num_links:12,$(SL_CFG_BASE),$(SL_CFG_MAC_SMALL
 endif
 endif
 
+# MACRO PLACEMENT
+# The automatic placer can put the small check-bit macro at the right edge,
+# where its power grid finds no straps (PDN-0233), so the store's three
+# macros sit in one row from the left.
+ifeq ($(UNIT),sl_weight_store)
+export MACRO_PLACEMENT_TCL = $(SL_ROOT)/syn/pnr/sl_weight_store_macros.tcl
+endif
+
 include $(SL_ROOT)/syn/pnr/layout.mk
