@@ -624,7 +624,8 @@ module sl_weight_store
       .mismatch_o(bus_mismatch)
   );
 
-  // Parity comes from the decoder output, so a flip in this register is caught by the ring.
+  // Parity comes from the decoder output, so a flip in this register leaves a
+  // ring word that fails parity on its next pass.
   always_ff @(posedge clk_i) begin
     for (int unsigned b = 0; b < LanesPerWord; b++) begin
       word_q[b] <= {^read_data[WeightW*b+:WeightW], read_data[WeightW*b+:WeightW]};
