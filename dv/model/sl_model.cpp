@@ -771,7 +771,7 @@ void Model::commit_request(const RegWrite& write, int x) {
   CommitRecord rec;
   rec.landed_lo = write.lo;
   rec.landed_hi = write.hi;
-  // A commit that lands during the SRAM initialization is held until it ends
+  // A commit that lands before INIT_DONE is held until it rises
   rec.armed_lo = std::max(write.lo, init_done_ - 6) + 23;
   rec.armed_hi = std::max(write.hi, init_done_) + 35;
   rec.latency = latency;
@@ -787,8 +787,8 @@ void Model::commit_request(const RegWrite& write, int x) {
     rec.refused = true;
     reads = std::min(kBankWords, w + 3);
   }
-  int64_t check_lo = std::max(cycle_of(write.lo), scrub_start_[0]);
-  int64_t check_hi = std::max(cycle_of(write.hi) + kSlotCycles - 1, scrub_start_[1]) + 4;
+  int64_t check_lo = std::max({cycle_of(write.lo), scrub_start_[0], cycle_of(init_done_) + 5});
+  int64_t check_hi = std::max({cycle_of(write.hi) + kSlotCycles - 1, scrub_start_[1], cycle_of(init_done_) + 7}) + 4;
   auto repair = repair_grants_.lower_bound(check_lo);
   while (repair != repair_grants_.end() && repair->first <= check_hi + reads) {
     check_hi++;
@@ -868,7 +868,7 @@ void Model::apply_write(const RegWrite& write, int x) {
     return;
   }
   if (addr == 0x20A) {
-    if (write.lo < init_done_) note("window access before the SRAM initialization ends");
+    if (write.lo <= init_done_) note("window access before INIT_DONE");
     const int64_t access_lo = cycle_of(write.lo);
     const int64_t access_hi = cycle_of(write.hi) + kSlotCycles + 3;
     int state = pending_state(write.lo, write.hi);
@@ -945,6 +945,10 @@ void Model::prepare() {
   // slot is read again in cycle 4 + m of the next slot's crossing.
   scrub_start_[0] = stim_.release_cycle + 2 + kInitCycles;
   scrub_start_[1] = stim_.release_cycle + 3 + kInitCycles;
+  // INIT_DONE rises in cycle 5 of the 26th crossing whose cycle 4 follows the
+  // last initialization write, and window accesses, the commit check and the
+  // repair count wait for it
+  init_done_ = crossing_at(scrub_start_[1] - 1 - 4) + 1 + 25;
   end_cycle_ = cycle_of(total);
   for (const RingFlip& flip : stim_.flips) {
     int slot = flip.mac_cycle < 4 ? flip.read_crossing + 1 : flip.read_crossing + 2;
@@ -1022,6 +1026,9 @@ void Model::prepare() {
     // Backdoor writes, SRAM upsets and register writes
     drop_scrubbed(x);
     if (backdoor.count(x)) {
+      // The initialization writes every SRAM word with a zero codeword
+      if (cycle_of(x) + 3 < scrub_start_[1])
+        note("backdoor write at crossing " + std::to_string(x) + " before the SRAM initialization ends");
       for (const BackdoorWrite* write : backdoor[x]) {
         if (pending_state(x, x) != 0 && rec && rec->window >= 0) note("backdoor write during a commit copy");
         for (const auto& word : write->words) {
@@ -1591,7 +1598,7 @@ Expected Model::predict_byte(uint16_t addr, int x) const {
   else if (addr == 0x01) e.value = 0x01;
   else if (addr == 0x03) {
     e.value = static_cast<uint8_t>((c.pending ? 1 : 0) | (c.loaded ? 2 : 0) | (c.active_bank ? 8 : 0) |
-                                   (c.set_id ? 16 : 0) | (x >= init_done_ ? 32 : 0));
+                                   (c.set_id ? 16 : 0) | (x > init_done_ ? 32 : 0));
     e.mask = 0xFB;
     if (!c.pending_known) e.mask &= static_cast<uint8_t>(~0x01);
     for (const CommitRecord& rec : commits_) {
@@ -1601,7 +1608,7 @@ Expected Model::predict_byte(uint16_t addr, int x) const {
       if (rec.failed >= 0 && x >= rec.window - 1) e.mask &= static_cast<uint8_t>(~0x08);
       if (rec.failed >= 0 && x >= rec.failed - 1 && x <= rec.failed + 3) e.mask &= static_cast<uint8_t>(~0x02);
     }
-    if (x < init_done_) e.mask &= static_cast<uint8_t>(~0x20);
+    if (x <= init_done_) e.mask &= static_cast<uint8_t>(~0x20);
   } else if (addr == 0x04) {
     e.value = static_cast<uint8_t>(c.commit_state);
     e.mask = c.commit_known ? 0x07 : 0x00;

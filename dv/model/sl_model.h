@@ -473,7 +473,7 @@ class Model {
   std::map<int, std::vector<std::pair<uint16_t, uint8_t>>> lane_ops_;
   bool active_bank_ = false;
   uint16_t lane_enable_ = 0x0FFF;
-  int init_done_ = 50;
+  int init_done_ = 70;  // crossing in which STATUS.INIT_DONE rises, set by prepare()
 
   // Datapath state
   int now_ = -1;

@@ -594,6 +594,199 @@ std::vector<Segment> test_reset_commit(uint64_t seed) {
   return {first, second, third};
 }
 
+// COUNTER 11 AFTER A RESET, AND AN EARLY ORBIT_START DURING AN ARMED COMMIT
+
+// First crossing in which the first data byte of a write can land, or in which
+// a read can capture its value
+int op_lo(const Segment& seg, int op) {
+  const I2cOp& o = seg.i2c.ops()[op];
+  int byte = o.kind == I2cKind::kRead ? o.data_byte - 2 : o.data_byte;
+  return crossing_of(seg.i2c.bytes()[byte].rise[7]);
+}
+
+// Last crossing in which a read can capture its value
+int read_hi(const Segment& seg, int op) {
+  const I2cOp& o = seg.i2c.ops()[op];
+  return crossing_of(seg.i2c.bytes()[o.data_byte + o.count - 2].fall[8] + kTargetValid);
+}
+
+// Queues an op no earlier than crossing from, and late enough that op_lo is
+// at least target.
+int queue_from(Segment& seg, int from, int target, const std::function<int(Segment&, int)>& add) {
+  int start = from;
+  for (int tries = 0; tries < 64; tries++) {
+    Segment trial = seg;
+    int op = add(trial, start);
+    int lo = op_lo(trial, op);
+    if (lo >= target) {
+      seg = trial;
+      return op;
+    }
+    start += tries < 8 ? target - lo : 1;
+  }
+  return -1;
+}
+
+// Counter 11 (ring repairs) after rst_n rises on rings that hold their
+// power-up content: no link strobe, IDLE codes and no I2C write other than the
+// pointers of the reads. The first read captures the counter about 17,000
+// cycles after the release and the second about 24,000 cycles later. After a
+// commit of a weight set, still with no upset, it reads zero again.
+std::vector<Segment> test_counter11_reset(uint64_t seed) {
+  Segment seg;
+  for (int l = 0; l < kLinks; l++) seg.stim.link_faults.push_back({-1000, l, LinkFaultKind::kStop, 1 << 28});
+  int op = seg.read(0, 0x0316, 2);            // counter 11
+  op = seg.read(seg.op_done(op), 0x0316, 2);  // and again
+  Setup setup;
+  setup.weights = random_weights(seed + 80);
+  setup.registers = false;  // reset timing, the window brought forward by an ORBIT_START
+  setup.start = seg.op_done(op);
+  if (standard_setup(seg, setup) < 0) return unbuilt("no commit placement found");
+  const CommitRecord rec = seg.preview().commits().back();
+  op = seg.read(rec.pending_end_hi + 2, 0x0316, 2);
+  seg.stim.crossings = std::max(seg.op_done(op), rec.first + 40) + 10;
+  return {seg};
+}
+
+// ORBIT_LEN and the three scales, queued from setup.start
+void write_orbit_scales(Segment& seg, const Setup& setup) {
+  const FrameConfig& c = setup.config;
+  seg.write(setup.start, 0x0012,
+            {static_cast<uint8_t>(setup.orbit_len & 0xFF), static_cast<uint8_t>(setup.orbit_len >> 8),
+             static_cast<uint8_t>(c.norm_scale), static_cast<uint8_t>(c.conv_shift), static_cast<uint8_t>(c.dense_shift)});
+}
+
+// Counters 7 to 11 after rst_n falls in mid-traffic, at a slot phase of its
+// own on each seed, with a set loaded and committed: zero after the release,
+// and zero again after a new set has been loaded and committed.
+std::vector<Segment> test_counter11_restart(uint64_t seed) {
+  Segment first;
+  Setup setup = random_setup(seed, 16, 8, 64);
+  setup.registers = false;  // L and A at their reset values, the rest written here
+  first.stim.links = mixed_links(seed + 2, 5);
+  first.stim.data = showers(seed + 3);
+  write_orbit_scales(first, setup);
+  int steady = standard_setup(first, setup);
+  if (steady < 0) return unbuilt("no commit placement found");
+  first.stim.crossings = steady + 100;
+  first.end_cycle = static_cast<int>((seed * 4) % kSlotCycles);
+
+  Segment second;
+  second.reset_low = 30;
+  second.stim.links = first.stim.links;
+  second.stim.data = first.stim.data;
+  int op = second.read(0, 0x030E, 10);  // counters 7 to 11 before the new commit
+  setup.weights = random_weights(seed + 9);
+  setup.config = random_config(seed + 10);
+  setup.start = second.op_done(op);
+  write_orbit_scales(second, setup);
+  if (standard_setup(second, setup) < 0) return unbuilt("no commit placement found after the reset");
+  const CommitRecord rec = second.preview().commits().back();
+  op = second.read(rec.pending_end_hi + 2, 0x030E, 10);  // and after it
+  second.stim.crossings = std::max(second.op_done(op), rec.first + 2 * setup.orbit_len + 24) + 10;
+  return {first, second};
+}
+
+// A COMMIT of ORBIT_LEN 100 lands just after the window start of an orbit of
+// 3,564 crossings (L 16, A 8, every lane locked, a set loaded) and waits armed
+// for the next orbit's window. An ORBIT_START at BX 2000 of that orbit, in
+// crossing k, starts the window in k + 1, where the new N, L and A apply.
+// Seed 1 keeps L 16 and A 8, the other seeds lower them as well.
+std::vector<Segment> test_early_orbit_start(uint64_t seed) {
+  const int orbit = 3564;
+  const int new_orbit = 100;
+  int new_latency = 16;
+  int new_align = 8;
+  if (seed % 3 == 2) {
+    new_latency = 12;
+    new_align = 4;
+  } else if (seed % 3 == 0) {
+    new_latency = 10;
+    new_align = 5;
+  }
+  Segment seg;
+  seg.stim.links = mixed_links(seed + 2, new_align - 1);
+  seg.stim.data = showers(seed + 3);
+
+  // First set at the reset timing and NORM_SCALE. Only the two shifts are
+  // written, so that the COMMIT is armed before the window of the first orbit.
+  Setup setup = random_setup(seed, 16, 8, orbit);
+  backdoor_weights(seg, setup.start, 1, setup.weights);  // after the SRAM initialization
+  seg.write(0, 0x0015, {static_cast<uint8_t>(setup.config.conv_shift), static_cast<uint8_t>(setup.config.dense_shift)});
+  seg.write(0, 0x0002, {0x01});
+  Model preview = seg.preview();
+  if (!preview.problems().empty() || preview.commits().empty() || preview.commits()[0].first < 0)
+    return unbuilt("no first commit");
+  const CommitRecord first = preview.commits()[0];
+  if (std::getenv("SL_DEBUG"))
+    printf("first commit landed %d..%d armed %d..%d window %d first %d\n", first.landed_lo, first.landed_hi, first.armed_lo,
+           first.armed_hi, first.window, first.first);
+  if (first.window >= orbit) return unbuilt("the first commit misses the window of the first orbit");
+
+  // Every lane locked
+  int locked = -1;
+  while (locked < 0 && preview.crossing() + 1 < preview.timebase_size()) {
+    preview.step();
+    bool all = true;
+    for (int l = 0; l < kLinks; l++) all = all && preview.lane_locked(l);
+    if (all) locked = preview.crossing();
+  }
+  if (locked < 0) return unbuilt("the lanes do not lock");
+
+  // A new set in the shadow bank and the new timing, once the first commit has ended
+  int at = std::max(first.pending_end_hi + 2, seg.op_done(last_op(seg)));
+  backdoor_weights(seg, at, shadow_bank(seg, at), random_weights(seed + 30));
+  int op = seg.write(at, 0x0010,
+                     {static_cast<uint8_t>(new_latency), static_cast<uint8_t>(new_align),
+                      static_cast<uint8_t>(new_orbit & 0xFF), static_cast<uint8_t>(new_orbit >> 8)});
+  op = seg.read(seg.op_done(op), 0x0148, 4);  // the active timing before
+
+  // COMMIT landing from BX 3548 of the first orbit in which every lane is locked
+  int target = find_bx(preview, std::max(locked + 1, op_lo(seg, op)), orbit - 16);
+  int commit = queue_from(seg, seg.op_done(op), target, [](Segment& s, int start) { return s.write(start, 0x0002, {0x01}); });
+  if (commit < 0) return unbuilt("no COMMIT placement found");
+  preview = seg.preview();
+  if (!preview.problems().empty() || preview.commits().size() != 2) return unbuilt("the second commit is not taken");
+  CommitRecord rec = preview.commits().back();
+  // The COMMIT byte can land in the 64 crossings from BX 3548, so the commit
+  // is armed long before BX 3547 of the next orbit
+  if (preview.timebase(rec.landed_lo).bx != orbit - 16 || preview.timebase(rec.landed_hi).bx >= orbit - 17 - 35)
+    return unbuilt("the COMMIT does not land after the window start");
+
+  // STATUS and COMMIT_STATE while armed
+  int armed = queue_from(seg, seg.op_done(commit), rec.armed_hi + 1,
+                         [](Segment& s, int start) { return s.read(start, 0x0003, 2); });
+  int next_orbit = find_bx(preview, rec.landed_lo, 0);
+  int k = std::max(find_bx(preview, next_orbit, 2000), read_hi(seg, armed) + 3);
+  if (std::getenv("SL_DEBUG"))
+    printf("locked %d commit landed %d..%d (BX %d..%d) armed %d..%d, armed read %d..%d, k %d (BX %d)\n", locked,
+           rec.landed_lo, rec.landed_hi, preview.timebase(rec.landed_lo).bx, preview.timebase(rec.landed_hi).bx,
+           rec.armed_lo, rec.armed_hi, op_lo(seg, armed), read_hi(seg, armed), k, preview.timebase(k).bx);
+  if (preview.timebase(k).bx >= orbit - 25 + 8 - 2 || preview.timebase(k).bx < 2000) return unbuilt("no room for the ORBIT_START");
+  seg.set_fcmd(k, kFcmdOrbitStart);
+  preview = seg.preview();
+  rec = preview.commits().back();
+  if (std::getenv("SL_DEBUG")) {
+    printf("window %d boundary %d load done %d first %d pending end %d..%d\n", rec.window, rec.boundary, rec.load_done,
+           rec.first, rec.pending_end_lo, rec.pending_end_hi);
+  }
+  if (!preview.problems().empty() || rec.window != k + 1 || rec.boundary != k + 1 || rec.first < 0)
+    return unbuilt("the model does not start the window after the ORBIT_START");
+  const Crossing& applied = preview.timebase(k + 1);
+  if (applied.bx != 0 || !applied.orbit_err || applied.orbit_len != new_orbit || applied.latency != new_latency ||
+      applied.align != new_align)
+    return unbuilt("the model does not apply the new timing after the ORBIT_START");
+
+  // The commit's end, the new timing and the counters of orbit errors, lock
+  // losses, stamp mismatches and dropped frames
+  op = queue_from(seg, seg.op_done(armed), rec.pending_end_hi + 2,
+                  [](Segment& s, int start) { return s.read(start, 0x0003, 3); });
+  op = seg.read(seg.op_done(op), 0x0148, 4);
+  op = seg.read(seg.op_done(op), 0x031C, 8);
+  seg.stim.crossings = std::max(seg.op_done(op), rec.first + 2 * new_orbit + 30) + 10;
+  return {seg};
+}
+
 // Use case 3 support: a case directory holds the network and the crossings
 bool load_case(const std::string& dir, Setup& setup, std::vector<std::array<uint8_t, kChannels>>& crossings,
                std::string* error) {
@@ -845,6 +1038,9 @@ int main(int argc, char** argv) {
       {"commit_sram", test_commit_sram},
       {"load_fail", test_load_fail},
       {"reset_commit", test_reset_commit},
+      {"counter11_reset", test_counter11_reset},
+      {"counter11_restart", test_counter11_restart},
+      {"early_orbit_start", test_early_orbit_start},
   };
   for (const auto& test : stress_tests()) tests.insert(test);
   if (argc < 2) {
