@@ -33,7 +33,9 @@ Unit testbenches
        with an early orbit start while armed and while loading, with a late
        loader, a check failure and a load failure, one point-of-use copy
        upset, commits during the SRAM initialization and in the first cycle
-       after the reset copies are released
+       after the reset copies are released, the longest armed wait and an
+       early orbit start while armed under a smaller new ``N`` (also on the
+       crossing of the window start)
    * - ``unit-align``
      - ``sl_link_align``
      - lock after two orbits with the sender's delay, rotation and cycle,
@@ -49,13 +51,20 @@ Unit testbenches
      - ``sl_mac_array``
      - convolution sums and dense accumulators against the formulas, ring
        parity failures and their repair, slot-state merging, the
-       configuration switch, multiplier utilization
+       configuration switch, multiplier utilization, a flip of every copy of
+       the bank select, MAC cycle and slot state in every cycle of the slot
+       (no frame changed, one MAC event each) and of 20 single flops (at
+       most one frame changed)
    * - ``unit-store``
      - ``sl_weight_store``
      - zero initialization, loader delivery of all 253 words, repair timing
        and dropping after a bank swap, port arbitration, scrubber
        write-back and its cancellation, double errors in check and load,
-       window accesses waiting through a check, a load and a copy
+       window accesses waiting through a check, a load and a copy, the ring
+       fill before ``INIT_DONE`` (repairs served and not counted, none
+       without a running slot), a flip of one copy of the data-stage bank
+       bit in every scrub, check, load and copy read of a commit per copy
+       (no SRAM word, error event, bus word or window read changed)
    * - ``unit-frame``
      - ``sl_frame_builder``
      - requantization, L1, anomaly, CRC, empty frames, warm-up, the gap and
@@ -159,6 +168,14 @@ known failure and does not fail the target.
    * - ``case:<name>``
      - the encoder cases of ``dv/tests/cases``, latent codes bit-exact
        against the model
+   * - ``early_orbit_start``
+     - a commit to ``N = 100`` armed under ``N = 3564`` after the window
+       start, then ORBIT_START near BX 2000, the window, switch, frames,
+       status and counters from the next crossing on
+   * - ``counter11_reset``, ``counter11_restart``
+     - counter 11 read as zero after a reset with no traffic, later and
+       after a commit, and counters 7 to 11 read as zero after a reset in
+       mid-traffic, before and after a new commit
 
 The model predicts SRAM upsets from the specification's scrubber and
 counting rules, and the scoreboard compares every run with that one model.
