@@ -15,6 +15,8 @@ module tb_sl_store;
   localparam int unsigned ConvLanes = 216;
   localparam int unsigned DenseInputs = 96;
   localparam longint InitCycles = longint'(SL_CFG.sram_words);
+  localparam int unsigned FillSlots = Groups + 3;
+  localparam int unsigned FillCycle = int'(CycMac0) - 3;  // grant for MAC cycle 0
   localparam longint Watchdog = 200000;
 
   // CLOCK, RESET AND SLOT
@@ -26,6 +28,7 @@ module tb_sl_store;
   logic [CycleW-1:0] cyc = '0;
   logic [SeqW-1:0] seq = '0;
   longint now = 0;
+  bit run = 1'b1;
 
   always #1.135 clk = ~clk;
 
@@ -48,7 +51,7 @@ module tb_sl_store;
   sl_evt_t evt;
 
   for (genvar k = 0; k < 3; k++) begin : g_tick
-    assign tick[k] = '{cyc: cyc, seq: seq, run: 1'b1};
+    assign tick[k] = '{cyc: cyc, seq: seq, run: run};
   end
 
   sl_weight_store #(
@@ -218,7 +221,6 @@ module tb_sl_store;
   int first_load_cyc = -1;
   int first_load_group = -1;
   int swap_seq = 0;
-  longint first_swap_now = -1;  // cycle of the first swap after reset
   int repairs_delivered = 0;
   longint scrub_cancel_seen = 0;
   int cnt_check_done = 0;
@@ -264,12 +266,9 @@ module tb_sl_store;
       end
 
       // expected repair here
-      // Ring words are not reset, so counter 11 leaves out the repairs of
-      // power-up content: a repair is counted when its data stage follows
-      // the cycle of the first swap after reset, which puts it on the bus
-      // two cycles after that swap or later.
-      if (maj(store_cmd.swap) && first_swap_now < 0) first_swap_now = now;
-      counted   = first_swap_now >= 0 && now >= first_swap_now + 2;
+      // A repair is counted when its data stage has INIT_DONE set, so one
+      // on the bus in the first cycle of INIT_DONE is not.
+      counted   = init_at >= 0 && now > init_at;
       is_repair = 1'b0;
       if (repair_at.size() > 0 && repair_at[0] == now) begin
         is_repair = 1'b1;
@@ -279,7 +278,7 @@ module tb_sl_store;
           repairs_delivered++;
         end
         if (counted && !evt[EvRingRepair]) fail("delivered repair not counted");
-        if (!counted && evt[EvRingRepair]) fail("repair before the first swap after reset counted");
+        if (!counted && evt[EvRingRepair]) fail("repair delivered before INIT_DONE counted");
         void'(repair_at.pop_front());
         void'(repair_group_at.pop_front());
       end else if (evt[EvRingRepair]) begin
@@ -361,6 +360,62 @@ module tb_sl_store;
       fail("watchdog");
       $display("tb_sl_store: FAIL");
       $finish;
+    end
+  end
+
+  // INITIALIZATION MODEL
+  // The SRAM initialization writes one word per cycle from the first cycle
+  // with two copies out of reset. INIT_DONE is set by the edge that ends
+  // the FillSlots-th grant cycle of MAC cycle 0 in a running slot, counted
+  // from the first cycle after the SRAM initialization.
+  bit reset_seen = 1'b0;
+  longint sram_ready_at = -1;  // first cycle after the SRAM initialization
+  longint init_at = -1;  // first cycle of INIT_DONE
+  int fill_count = 0;
+  bit [3:0] init_reported;
+
+  always @(posedge clk) begin
+    if (rst_n != 3'b111) begin
+      reset_seen = 1'b1;
+      sram_ready_at = now + 1 + InitCycles;
+      init_at = -1;
+      fill_count = 0;
+      init_reported = '0;
+    end else if (reset_seen) begin
+      bit init_done;
+      init_done = init_at >= 0 && now >= init_at;
+      if (u_dut.sram_ready !== (now >= sram_ready_at) && !init_reported[0]) begin
+        fail($sformatf(
+             "SRAM ready is %b %0d cycles after the expected end of its initialization",
+             u_dut.sram_ready,
+             now - sram_ready_at
+             ));
+        init_reported[0] = 1'b1;
+      end
+      for (int k = 0; k < 3; k++) begin
+        if (sts.init_done[k] !== init_done && !init_reported[1]) begin
+          fail($sformatf(
+               "INIT_DONE copy %0d is %b %0d cycles after the SRAM init, %0d slots counted",
+               k,
+               sts.init_done[k],
+               now - sram_ready_at,
+               fill_count
+               ));
+          init_reported[1] = 1'b1;
+        end
+      end
+      if (wrsp.done && !init_done && !init_reported[2]) begin
+        fail("window access served before INIT_DONE");
+        init_reported[2] = 1'b1;
+      end
+      if (maj(store_cmd.check) && !init_done && !init_reported[3]) begin
+        fail("check pulse before INIT_DONE");
+        init_reported[3] = 1'b1;
+      end
+      if (!init_done && now >= sram_ready_at && run && int'(cyc) == FillCycle) begin
+        fill_count++;
+        if (fill_count == FillSlots) init_at = now + 1;
+      end
     end
   end
 
@@ -516,29 +571,6 @@ module tb_sl_store;
     repair <= '0;
   endtask
 
-  // Repairs of power-up ring content, one request in every cycle for the
-  // given number of slots, as the MAC array sends them after a reset. They
-  // are delivered, from the zeroed bank, but not counted.
-  task automatic powerup_repairs(input string name, input int slots);
-    int delivered0;
-    int counted0;
-    delivered0 = repairs_delivered;
-    counted0   = cnt_repair;
-    send_repairs(slots * MacCycles, 2, 5);
-    cycles(MacCycles + 4);
-    if (repairs_delivered != delivered0 + slots * MacCycles) begin
-      fail($sformatf(
-           "%s: %0d of %0d power-up repairs delivered",
-           name,
-           repairs_delivered - delivered0,
-           slots * MacCycles
-           ));
-    end
-    if (cnt_repair != counted0) begin
-      fail($sformatf("%s: %0d power-up repairs counted", name, cnt_repair - counted0));
-    end
-  endtask
-
   // SRAM error events since the counts given; each failure restarts them.
   task automatic no_ecc_events(input string name, inout int single0, inout int double0);
     if (cnt_single != single0 || cnt_double != double0) begin
@@ -661,18 +693,58 @@ module tb_sl_store;
     end
   endtask
 
-  task automatic reset_and_init(input string name);
-    longint released;
-    int nonzero;
-    rst_n <= 3'b000;
+  // Window access waiting through the initialization
+  localparam logic [WordW-1:0] AccessData = 64'h3C3C_5A5A_0F0F_1234;
+  bit init_access_done = 1'b0;
+  sl_wrsp_t init_access_rsp;
+
+  // Reset and initialization. Power-up ring words are repaired by one
+  // request in every running cycle from the end of the SRAM initialization
+  // to a crossing after INIT_DONE. release_cycle places the last cycle with
+  // one copy in reset, idle_crossings holds tick.run low after the SRAM
+  // initialization and pause_at drops it for three crossings at that fill
+  // count.
+  task automatic reset_and_init(input string name, input int release_cycle = -1,
+                                input int idle_crossings = 0, input int pause_at = 0,
+                                input bit write_access = 1'b0);
+    int delivered0;
+    int counted0;
+    int single0;
+    int sent;
+    int late;
+    bit paused;
+    bit zero_checked;
+    longint delivery[$];
+
+    // reset
+    repair <= '0;
+    rst_n  <= 3'b000;
+    if (idle_crossings > 0) run <= 1'b0;
     cycles(3);
+    if (release_cycle >= 0) until_cycle(release_cycle);
     rst_n <= 3'b001;
     @(posedge clk);
     rst_n <= 3'b111;
-    released = now;
-    while (!maj(
-        sts.init_done
-    ) && now < released + 2 * InitCycles) begin
+    active_model = 1'b0;
+    slot_model = 1'b0;
+    loading = 1'b0;
+    repair_at.delete();
+    repair_group_at.delete();
+    for (int b = 0; b < 2; b++) for (int w = 0; w < BankWords; w++) bank_model[b][w] = '0;
+    monitor_on = 1'b1;
+
+    init_access_done = 1'b0;
+    fork
+      begin
+        cycles(write_access ? int'(InitCycles) + 20 : 100);
+        window(write_access, write_access ? 256 + 40 : 7, AccessData, init_access_rsp);
+        init_access_done = 1'b1;
+      end
+    join_none
+
+    // SRAM initialization
+    cycles(2);
+    while (now + 1 < sram_ready_at - 3) begin
       @(posedge clk);
       if (maj(
               wbus.valid
@@ -690,25 +762,101 @@ module tb_sl_store;
         fail($sformatf("%s: output activity during init", name));
       end
     end
-    if (now - released < InitCycles || now - released > InitCycles + 4) begin
-      fail($sformatf("%s: init_done %0d cycles after reset release", name, now - released));
+    // dropped requests
+    for (int i = 0; i < 3; i++) begin
+      repair <= '{valid: 1'b1, group: GroupW'(7 * i)};
+      @(posedge clk);
     end
-    if (sts.active_bank != 3'b000) fail($sformatf("%s: bank 1 active after reset", name));
-    active_model = 1'b0;
-    slot_model = 1'b0;
-    loading = 1'b0;
-    first_swap_now = -1;
-    repair_at.delete();
-    repair_group_at.delete();
+    repair <= '0;
+    zero_checked = 1'b0;
+
+    // no running slot
+    if (idle_crossings > 0) begin
+      cycles(2);
+      zero_after_init(name);
+      zero_checked = 1'b1;
+      single0 = cnt_single;
+      flip(300, 5);
+      cycles(idle_crossings * MacCycles);
+      if (init_access_done) fail($sformatf("%s: window access served with tick.run low", name));
+      if (peek(300) != '0) fail($sformatf("%s: scrubber did not correct word 300", name));
+      if (cnt_single != single0 + 1) begin
+        fail($sformatf(
+             "%s: %0d single errors with tick.run low, expected 1", name, cnt_single - single0));
+      end
+      until_cycle(FillCycle);
+      run <= 1'b1;
+    end
+
+    // ring fill
+    delivered0 = repairs_delivered;
+    counted0 = cnt_repair;
+    sent = 0;
+    paused = 1'b0;
+    while (init_at < 0 || now < init_at + longint'(MacCycles)) begin
+      if (!zero_checked && now >= sram_ready_at + 2) begin
+        zero_after_init(name);
+        zero_checked = 1'b1;
+      end
+      if (pause_at > 0 && !paused && fill_count >= pause_at) begin
+        paused = 1'b1;
+        repair <= '0;
+        run <= 1'b0;
+        cycles(3 * MacCycles);
+        until_cycle(FillCycle + 1);
+        run <= 1'b1;
+      end else begin
+        repair <= '{valid: 1'b1, group: GroupW'((2 + 5 * sent) % Groups)};
+        repair_at.push_back(now + 1 + 10);
+        repair_group_at.push_back((2 + 5 * sent) % Groups);
+        delivery.push_back(now + 1 + 10);
+        sent++;
+        @(posedge clk);
+      end
+    end
+    repair <= '0;
+    cycles(MacCycles + 4);
+    late = 0;
+    foreach (delivery[i]) if (delivery[i] > init_at) late++;
+    $display("tb_sl_store: %s: INIT_DONE %0d cycles after the SRAM init, %0d of %0d repairs later",
+             name, init_at - sram_ready_at, late, sent);
+    if (repairs_delivered != delivered0 + sent) begin
+      fail($sformatf("%s: %0d of %0d repairs delivered", name, repairs_delivered - delivered0, sent
+           ));
+    end
+    if (cnt_repair != counted0 + late) begin
+      fail($sformatf(
+           "%s: %0d repairs counted, expected the %0d delivered after INIT_DONE",
+           name,
+           cnt_repair - counted0,
+           late
+           ));
+    end
+
+    // waiting window access
+    wait fork;
+    if (!init_access_done || init_access_rsp.refused) begin
+      fail($sformatf("%s: window access waiting for INIT_DONE not served", name));
+    end else if (write_access) begin
+      bank_model[1][40] = AccessData;
+    end else if (init_access_rsp.rdata != '0 || init_access_rsp.single_err ||
+                 init_access_rsp.double_err) begin
+      fail($sformatf("%s: window read waiting for INIT_DONE", name));
+    end
     cycles(2);
+    compare_sram({name, ", after the initialization"});
+    if (sts.active_bank != 3'b000) fail($sformatf("%s: bank 1 active after reset", name));
+  endtask
+
+  function automatic void zero_after_init(input string name);
+    int nonzero;
     nonzero = 0;
     for (int a = 0; a < SL_CFG.sram_words; a++) begin
       if (peek(a) != '0) nonzero++;
     end
     if (nonzero != 0)
       fail($sformatf("%s: %0d words not the zero codeword after init", name, nonzero));
-    for (int b = 0; b < 2; b++) for (int w = 0; w < BankWords; w++) bank_model[b][w] = '0;
-  endtask
+  endfunction
 
   // TEST SEQUENCE
   initial begin
@@ -733,12 +881,9 @@ module tb_sl_store;
     end
     if (nonzero < SL_CFG.sram_words / 2) fail("SRAM models did not start from random contents");
 
-    reset_and_init("first reset");
-    monitor_on = 1'b1;
-
-    // POWER-UP REPAIRS
-    // The rings hold power-up content, which the MAC array has repaired.
-    powerup_repairs("first reset", 3);
+    reset_and_init("first reset", -1, 60);
+    single0 = cnt_single;
+    double0 = cnt_double;
 
     // WINDOW
     window(1'b1, 5, 64'h0123_4567_89AB_CDEF, rsp);
@@ -760,8 +905,8 @@ module tb_sl_store;
     run_check(1'b0);
     copies0 = cnt_copy_done;
     // Repairs on the bus in the two cycles before the first swap, in its
-    // cycle and in the three after it: the last two are counted. (A request
-    // in cycle c is delivered in cycle c - 1 of the next crossing.)
+    // cycle and in the three after it. (A request in cycle c is delivered in
+    // cycle c - 1 of the next crossing.)
     repair0 = cnt_repair;
     until_cycle(10);
     send_repairs(6, 1, 3);
@@ -770,13 +915,13 @@ module tb_sl_store;
     if (sts.active_bank != 3'b111) fail("bank 1 not active after the swap");
     wait_load(done);
     if (!done) fail("first load did not finish");
-    if (cnt_repair != repair0 + 2) begin
-      fail($sformatf("%0d repairs counted at the first swap, expected 2", cnt_repair - repair0));
+    if (cnt_repair != repair0 + 6) begin
+      fail($sformatf("%0d of 6 repairs at the first swap counted", cnt_repair - repair0));
     end
     check_load_timing("first load", Groups, swap_seq);
     check_rings("first load");
     wait_copy(copies0);
-    if (cnt_single != 0 || cnt_double != 0) fail("ECC events without injected errors");
+    if (cnt_single != single0 || cnt_double != double0) fail("ECC events without injected errors");
 
     // REPAIR
     repair0 = cnt_repair;
@@ -962,9 +1107,7 @@ module tb_sl_store;
     @(posedge clk);
     repair <= '0;
     wreq   <= '0;
-    reset_and_init("reset during load");
-    monitor_on = 1'b1;
-    powerup_repairs("reset during load", 2);
+    reset_and_init("reset during load", 8, 0, 10, 1'b1);
     make_set();
     write_shadow_set();
     run_check(1'b0);
@@ -1006,8 +1149,7 @@ module tb_sl_store;
     // shadow bank and no commit yet (a sweep per copy), then every check,
     // load and copy read. Nothing may change: SRAM contents, error events,
     // bus words, check, load and copy results, window reads.
-    reset_and_init("bank-select upsets");
-    powerup_repairs("reset before the bank-select upsets", 2);
+    reset_and_init("bank-select upsets", 9);
     single0 = cnt_single;
     double0 = cnt_double;
     for (int r = 0; r < 3; r++) begin
