@@ -152,29 +152,23 @@ module tb_sl_mac;
   bit ff_done;
   event ff_ev;
 
+  // FLIP TARGETS
+  `define SL_FF_FLIP(target) \
+  begin \
+    ff_before = target; \
+    target = ~target; \
+    ff_after = target; \
+    ff_done = 1'b1; \
+  end
+
   // Copies of the bank select, the MAC cycle and the convolution slot state
   for (genvar k = 0; k < 3; k++) begin : g_ff_copy
     always @(ff_ev) begin
       if (ff_copy == k) begin
         case (ff_target)
-          FfBank: begin
-            ff_before = u_dut.u_bank.g_copy[k].copy_q;
-            u_dut.u_bank.g_copy[k].copy_q = ~u_dut.u_bank.g_copy[k].copy_q;
-            ff_after = u_dut.u_bank.g_copy[k].copy_q;
-            ff_done = 1'b1;
-          end
-          FfMacCycle: begin
-            ff_before = u_dut.u_mac_cycle.g_copy[k].copy_q[ff_bit];
-            u_dut.u_mac_cycle.g_copy[k].copy_q[ff_bit] = ~ff_before;
-            ff_after = u_dut.u_mac_cycle.g_copy[k].copy_q[ff_bit];
-            ff_done = 1'b1;
-          end
-          FfConvSlot: begin
-            ff_before = u_dut.u_conv_slot.g_copy[k].copy_q[ff_bit];
-            u_dut.u_conv_slot.g_copy[k].copy_q[ff_bit] = ~ff_before;
-            ff_after = u_dut.u_conv_slot.g_copy[k].copy_q[ff_bit];
-            ff_done = 1'b1;
-          end
+          FfBank: `SL_FF_FLIP(u_dut.u_bank.g_copy[k].copy_q)
+          FfMacCycle: `SL_FF_FLIP(u_dut.u_mac_cycle.g_copy[k].copy_q[ff_bit])
+          FfConvSlot: `SL_FF_FLIP(u_dut.u_conv_slot.g_copy[k].copy_q[ff_bit])
           default: ;
         endcase
       end
@@ -186,24 +180,9 @@ module tb_sl_mac;
     always @(ff_ev) begin
       if (ff_index == n) begin
         case (ff_target)
-          FfActQ: begin
-            ff_before = u_dut.g_lane[n].u_lane.act_q[ff_bit];
-            u_dut.g_lane[n].u_lane.act_q[ff_bit] = ~ff_before;
-            ff_after = u_dut.g_lane[n].u_lane.act_q[ff_bit];
-            ff_done = 1'b1;
-          end
-          FfWeightQ: begin
-            ff_before = u_dut.g_lane[n].u_lane.weight_q[ff_bit];
-            u_dut.g_lane[n].u_lane.weight_q[ff_bit] = ~ff_before;
-            ff_after = u_dut.g_lane[n].u_lane.weight_q[ff_bit];
-            ff_done = 1'b1;
-          end
-          FfProdQ: begin
-            ff_before = u_dut.g_lane[n].u_lane.prod_q[ff_bit];
-            u_dut.g_lane[n].u_lane.prod_q[ff_bit] = ~ff_before;
-            ff_after = u_dut.g_lane[n].u_lane.prod_q[ff_bit];
-            ff_done = 1'b1;
-          end
+          FfActQ: `SL_FF_FLIP(u_dut.g_lane[n].u_lane.act_q[ff_bit])
+          FfWeightQ: `SL_FF_FLIP(u_dut.g_lane[n].u_lane.weight_q[ff_bit])
+          FfProdQ: `SL_FF_FLIP(u_dut.g_lane[n].u_lane.prod_q[ff_bit])
           default: ;
         endcase
       end
@@ -211,14 +190,6 @@ module tb_sl_mac;
   end
 
   // Strobes, context, tree and requantization registers, activation buffer
-  `define SL_FF_FLIP(target) \
-  begin \
-    ff_before = target; \
-    target = ~target; \
-    ff_after = target; \
-    ff_done = 1'b1; \
-  end
-
   always @(ff_ev) begin
     case (ff_target)
       FfLaneConv: `SL_FF_FLIP(u_dut.lane_conv_q[ff_index])
