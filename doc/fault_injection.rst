@@ -12,28 +12,44 @@ How a flip is run
 -----------------
 
 The model is built with ``--public-flat-rw``, ``--savable`` and
-``--no-assert`` in ``build/fi``. A flip that breaks an internal assertion
-is expected, so assertions are off and the campaign judges the ports only.
+``--no-assert`` in ``$(BUILD)/fi``. A flip that breaks an internal
+assertion is expected, so assertions are off and the campaign judges the
+ports, the upset counters and the state left at the end of the watch.
 
 - During the unflipped run the harness hook records the inputs and outputs
-  of every cycle of the span and saves the model state every eight
-  crossings.
+  of every cycle of the span and the voted port, loader and bus state of
+  the weight store (for the aimed flips), and saves the model state every
+  eight crossings.
 - A flip restores the checkpoint before its cycle, replays the recorded
   inputs and inverts the bit after the inputs of its cycle are applied, so
   the flipped value is seen by the logic of that cycle.
 - A backdoor weight load that falls inside the replayed cycles is written
   into the SRAM arrays again, in the same cycle as in the unflipped run.
-- The run is watched for 24 crossings after the flip (64 for the weight
-  SRAM, which needs a full scrub sweep), to the next checkpoint. Then every
-  flop is compared with the unflipped run, and the watch goes on for up to
-  128 more crossings until the state matches.
+- The run is watched for 24 crossings after the flip, to the next
+  checkpoint. A flip that can leave an SRAM word wrong (the SRAM arrays,
+  the SRAM write data, the loader copy word, the scrubber write-back word
+  and every aimed flip with a planted error) is watched for 64, a full
+  scrub sweep. Then every flop is compared with the unflipped run, and the
+  watch goes on for up to 128 more crossings until the state matches.
 
-The upset counters and the sequencing of the SRAM port and scrubber are
-left out of the state comparison. A repair read or a scrub write-back
-shifts the scrubber to another phase for good, which is correct behaviour.
+The state comparison leaves out the upset counters, which the counter rule
+judges, and the store state that only follows the scrubber's phase. A
+repair read or a scrub write-back takes SRAM port cycles, and the
+scrubber then runs at another phase for good, which is correct behaviour.
+This state is the scrubber (its pointer, write-back slot and write-back
+word), the address stage (``u_port`` and ``wdata_q``), the macro read
+registers (``rd_out``), the data stage (``u_result``) and the bus word
+``word_q``, which is loaded from every read. Two holding registers are
+left out as well, because each is loaded before every use and a wrong
+value left in one is never read. They are the window response ``rsp_q``,
+loaded in the edge that enters ``WinDone``, and the loader copy word
+``copy_word_q``, loaded by every copy read before its copy write. The rest
+of the store is compared, the loader and the window included, since a
+repair that moves a loader word by a slot has settled by the end of the
+watch.
 
-Each stimulus runs in its own process, which forks four workers after the
-unflipped run, and the workers share the checkpoints.
+Each stimulus runs in its own process, which forks ``FI_JOBS`` workers
+after the unflipped run, and the workers share the checkpoints.
 
 Stimuli
 -------
@@ -97,6 +113,85 @@ A flip during a transfer whose state has not recovered by the end of the
 watch is followed until the transfer has landed, so that a wrong register
 write is seen.
 
+Aimed flips
+-----------
+
+The flops below lie between triplicated or SEC-DED-protected state and its
+check. Each holds a few bits and matters in one cycle, so a uniform draw
+reaches it well under once in 20,000 flips. The aimed flips follow the
+uniform ones in the idle and the commit stimulus (``--aimed``), go round
+the groups in turn and take a random bit and cycle of the group. A group
+whose cycles do not occur in a stimulus (loads, checks and copies in the
+idle stimulus) is left out there. The cycles come from the voted store
+state recorded in the unflipped run or from the crossing cycle in which
+the RTL reads or writes the flop. The list names its flops, and a name
+missing from the flop list stops the campaign.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Group
+     - Flops and cycles
+     - Why aimed
+   * - SRAM read-bank select
+     - bank bit of the data-stage address, in each copy of
+       ``u_store.u_result``, in the data cycle of a scrub, load, check and
+       copy read (one group per copy and read)
+     - It picks the data macro that goes with the check bits. A wrong
+       pairing is a double error, or a wrong word that the decoder takes
+       for a single error and the scrubber writes back as a clean codeword.
+   * - SRAM macro read registers
+     - ``rd_out`` of the check macro and of the data macro of the read's
+       bank, same data cycles
+     - It holds the codeword between the arrays and the decoder.
+   * - MAC bank select, MAC cycle, slot state
+     - each copy of ``u_mac.u_bank``, and the copies of ``u_mac_cycle`` and
+       ``u_conv_slot``, any cycle (the single flop ``u_mac.bank_q`` where
+       the RTL still has it)
+     - Each steers two frames. The bank select writes the activations of
+       one frame and reads those of another.
+   * - Weight bus word
+     - ``u_store.word_q``, lanes of the group on the bus, in a load delivery
+     - It lies between the decoder and the ring parity.
+   * - Loader copy word, SRAM write data
+     - ``u_store.u_loader.copy_word_q`` in the copy-write grant,
+       ``u_store.wdata_q`` in the address stage of a copy write
+     - They hold the codeword between the decoder and the shadow bank.
+   * - Scrubber write-back word, SRAM write data
+     - ``u_store.u_scrub.wb_word_q`` in the write-back grant, ``wdata_q`` in
+       its address stage, after a planted error
+     - They hold the corrected codeword between the decoder and the
+       write-back.
+   * - Delay line
+     - ``u_frame.u_dline.code_q`` in crossing cycle 8 (write),
+       ``u_dline.u_ram.rdata_o`` in cycle 10 (output)
+     - They hold the codeword between the encoder, the array and the
+       decoder.
+   * - Alignment buffers
+     - ``u_buf.rdata_o`` of the 12 lanes in cycle 1; ``entry_q``,
+       ``single_q``, ``double_q`` and ``u_align.rd_stamp_q[1]`` in cycle 2
+       (check)
+     - The read registers come before the decoder, and the decoded entry,
+       its flags and the stamp come before the stamp check.
+   * - Crossing history
+     - ``u_timing.u_hist.u_ram.rdata_o``, rd port in cycle 2, out port in
+       cycle 9
+     - It holds the codeword between the array and the decoder.
+
+A write-back follows only a corrected error, so each write-back flip first
+plants a single error in a random bit of the word that a scrub read meets,
+in the cycle before the read's data cycle. In the flipped run the harness
+checks that the write-back is pending, or in the address stage, in the
+flipped cycle. A flip that finds its flop idle is printed as ``not in
+use``, and the summary fails a group of three or more flips none of which
+found its flop in use.
+
+We do not aim at ``u_mac.repair_q`` and ``u_store.repair_group_q``, which
+come after the ring parity check. Without a pending repair a flip of them
+at most delivers a correct word again, and one during a repair needs a
+second upset. Nor do we aim at ``rsp_q``, which comes after the decoder
+and holds only window reads, and the stimuli make none.
+
 Reset synchronizers
 -------------------
 
@@ -158,8 +253,8 @@ campaign stops.
      - Flops
      - Bits
    * - Triplicated
-     - ``sl_tmr_reg`` copies ``g_copy[k].copy_q`` (43 registers)
-     - 8,898
+     - ``sl_tmr_reg`` copies ``g_copy[k].copy_q`` (57 registers)
+     - 9,024
    * -
      - Reset synchronizers in ``u_rst_gen``
      - 6
@@ -179,10 +274,10 @@ campaign stops.
      - ``u_mac.g_ring[q].u_ring.ring_q``
      - 17,248
    * - Datapath
-     - Everything else, by unit: ``u_mac`` 10,272, ``u_align`` 3,544,
-       ``u_norm`` 2,487, ``u_frame`` 1,660, ``u_store`` 547, ``u_timing`` 92,
-       ``u_slow`` 11
-     - 18,613
+     - Everything else, by unit: ``u_mac`` 10,267, ``u_align`` 3,544,
+       ``u_norm`` 2,051, ``u_frame`` 1,658, ``u_store`` 546, ``u_timing`` 92,
+       ``u_slow`` 20
+     - 18,178
 
 The datapath class includes the registered read ports of the flop arrays
 (``rdata_o``) and the read registers of the SRAM macros (``rd_out``).
@@ -206,11 +301,29 @@ A flip is a miss when any of these holds:
   over I2C;
 - a triplicated or ECC flop changed any frame;
 - a ring or datapath flop changed more than one frame;
-- a frame changed by a ring flop does not carry ``WEIGHT_ERR``;
-- the upset counters disagree with the table below;
+- a frame changed by a ring word or by the bus word ``word_q`` does not
+  carry ``WEIGHT_ERR``;
+- the state at the end of the watch differs from the unflipped run, other
+  than a pending repair (below);
+- the upset counters disagree with the tables below;
 - a register-file register, after the vote, differs from the unflipped run
   at the end of the watch, which for a flip during a transfer lasts until
   the transfer has landed.
+
+Two differences at the end of the watch are pending repairs, which a
+counter reports and the design repairs by itself:
+
+- an SRAM word one bit off its unflipped codeword, which the scrubber
+  corrects within a sweep and counter 7 counts;
+- a ring word with bad parity, which its next read flags and reloads and
+  counter 11 counts.
+
+They are printed as ``PENDING`` and counted apart. Any other difference is
+a miss, for example an SRAM word two or more bits off (a wrong clean
+codeword among them), a ring word with good parity and wrong content, or
+any other flop. Such a word spoils no frame inside the watch when the
+rings were loaded before the flip, but it spoils every frame that uses it
+after its next repair or the next commit.
 
 .. list-table::
    :header-rows: 1
@@ -234,7 +347,7 @@ A flip is a miss when any of these holds:
    * - Ring word
      - exactly one on counter 11, none elsewhere
    * - Datapath
-     - not checked
+     - the table below
 
 A register took the bad copy when, in a cycle between the flip and the
 counter check, the same copy index of that register disagreed alone with
@@ -253,175 +366,214 @@ zero is allowed there. Two more cases of the commit stimulus allow zero:
   loader may rewrite it before a frame reads it.
 
 The commit check and the loader take SRAM port cycles from the scrubber,
-so an SRAM flip in the same interval is watched until 64 crossings after
-the end of the commit. Flips whose state still differs at the end of the watch
-are printed as ``LATENT`` and counted apart.
+so a flip that can leave an SRAM word wrong in the same interval is
+watched until 64 crossings after the end of the commit.
+
+A counter counts only its own events. A single-copy flop feeds every copy
+of a triplicated register alike and puts at most one wrong bit into one
+codeword, so a datapath flip may raise only the counters below, by at most
+the count given. Apart from a flip of an event register, which is one
+false event, counters 0 to 6 and 8 never count a datapath flip.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Datapath flops
+     - Allowed increments
+   * - SRAM macro read registers ``rd_out``
+     - 0 or 1 on counter 7 (one read meets it)
+   * - ``u_store.wdata_q``, ``u_loader.copy_word_q``, ``u_scrub.wb_word_q``
+     - 0 to 4 on counter 7 (a written single error, read as an SRAM flip)
+   * - ``u_store.word_q``, ``u_mac.repair_q``
+     - 0 or 1 on counter 11 (a word that fails parity, a repair request)
+   * - Alignment lanes ``g_lane[l]``
+     - 0 or 1 on counter 9 and 0 or 1 on counter 16
+   * - ``u_align.rd_stamp_q``
+     - 0 or 1 on counter 16
+   * - Delay line ``u_dline``
+     - 0 or 1 on counter 10
+   * - Crossing history ``u_hist``
+     - 0 to 2 on counter 18
+   * - Event registers ``evt_q``, ``tmr_evt_q``
+     - one count on one counter at most
+   * - Every other datapath flop
+     - none
+
+What is not checked for datapath flops is that a flip is counted at all.
+The specification defines no event for an upset of unprotected state, so
+a frame spoiled by one may carry no flag and raise no counter, and an
+ECC read-path flop flipped outside its read or write cycle is never used.
+An aimed flip in the use cycle of an SEC-DED path (macro read registers,
+SRAM write data, copy word, write-back word, delay line, alignment-buffer
+and crossing-history read registers) must be counted on the counter of
+that array (7, 10, 9 or 18), and one of the bus word on counter 11. A
+planted error adds one to the allowed range of counter 7 and must be
+counted there.
 
 Results
 -------
 
-The numbers below were measured with ``make fi-full FI_JOBS=3``, seed 1,
-10,000 flips per stimulus, on the RTL with the majority reset, the
-triplicated strobe register and the triplicated point-of-use report, and
-with the current counting rule. The idle stimulus took 322 s and the commit
-stimulus 353 s, each after an unflipped run of 17 s and 33 s.
+All runs used seed 1, ``FI_JOBS=3`` and ``FI_BUILD_JOBS=2`` on a machine
+shared with a layout run, so the times are only a guide.
 
-``make fi-full FI_JOBS=4`` was run again on the release RTL, which adds the
-reset release mask and the repair read from the bank of its delivery slot.
-It gave 20,000 flips with no miss.
-
-``make fi-full FI_JOBS=3`` was run again on the RTL with the shared I2C port
-and its three voted pin chains (commit 8698594), seed 1. It gave one miss in
-20,000 flips: a flip of ``u_mac.bank_q``, the registered crossing parity
-that selects the activation buffer's banks, at crossing 10083 cycle 2
-spoiled frames 10087 and 10088 (latent codes and CRC, no counter raised).
-The flop is a single copy of control state that the MAC array keeps as a
-datapath register, and the miss is listed in the known issues.
+``make fi-full`` on the RTL and testbench of commit 0a3590e ran 20,000
+uniform and 3,000 aimed flips with no miss, no state left wrong and no
+pending repair. This RTL chooses the SRAM data bank from the voted data
+stage, holds ``INIT_DONE`` until the rings are filled, and triplicates the
+MAC bank select, MAC cycle and slot state. The idle stimulus took 194 s
+and the commit stimulus 243 s, after unflipped runs of 11 s and 24 s, and
+the whole target took 10 min 44 s with the build.
 
 .. list-table::
    :header-rows: 1
 
-   * - Group
-     - Idle flips
-     - Commit flips
+   * - Uniform flips
+     - Idle
+     - Commit
      - Misses
      - Frames changed
      - Counted
    * - ``sl_tmr_reg`` copies
-     - 997
-     - 4,474
+     - 998
+     - 4,427
      - 0
      - 0
-     - 5,471
-   * - Reset synchronizers
-     - 1
-     - 0
-     - 0
-     - 0
-     - 0
+     - 5,425
    * - Weight SRAM
-     - 3,962
-     - 1,938
+     - 3,935
+     - 1,958
      - 0
      - 0
-     - 5,886
+     - 5,880
    * - Alignment buffers
-     - 888
-     - 475
+     - 924
+     - 507
      - 0
      - 0
-     - 274
+     - 268
    * - Delay line
-     - 307
-     - 200
+     - 346
+     - 171
      - 0
      - 0
-     - 88
+     - 70
    * - Crossing history
-     - 42
-     - 17
+     - 35
+     - 23
      - 0
      - 0
-     - 43
+     - 49
    * - Weight rings
-     - 1,926
-     - 1,810
+     - 1,808
+     - 1,775
      - 0
-     - 2,827
-     - 3,702
+     - 2,672
+     - 3,547
    * - Datapath
-     - 1,877
-     - 1,086
+     - 1,954
+     - 1,139
      - 0
-     - 629
-     - not checked
+     - 658
+     - no lower bound
 
-The commit stimulus reached its target areas as follows. A flip is listed
-under an area when its flop and cycle fall in it, whether it was drawn
-for the area or uniformly.
+No uniform draw reached a reset synchronizer, which the reset share aims at.
+Of the triplicated flips, 14 were counted on two counters or twice, each
+explained by a register that took the bad copy. The commit stimulus's
+target areas took 864 flips in the commit state, 843 in the loader and
+weight bus, 892 in the rings while loading (9 frames changed, all flagged),
+817 in the active configuration, 798 in the I2C target and 1,396 in the I2C
+filters and register file, with no miss.
 
 .. list-table::
    :header-rows: 1
 
-   * - Area
+   * - Aimed flips, both stimuli
      - Flips
      - Misses
      - Frames changed
-   * - Commit state
-     - 865
+     - Counted
+   * - SRAM read-bank select, 3 copies, scrub, load, check and copy reads
+     - 804
      - 0
      - 0
-   * - Loader and weight bus
-     - 843
+     - 804 on counter 4
+   * - SRAM macro read registers, the four reads
+     - 267
      - 0
      - 0
-   * - Weight rings during loading
-     - 892
-     - 0
-     - 9
-   * - Active configuration at the switch
-     - 813
+     - 267 on counter 7
+   * - MAC bank select copies
+     - 386
      - 0
      - 0
-   * - I2C target
-     - 800
+     - 386 on counter 3
+   * - MAC cycle copies, slot state copies
+     - 256
      - 0
      - 0
-   * - I2C filters and register file
-     - 1,416
+     - 256 on counter 3
+   * - Weight bus word
+     - 45
      - 0
      - 0
+     - 45 on counter 11
+   * - Loader copy word, SRAM write data of copy writes
+     - 90
+     - 0
+     - 0
+     - 90 on counter 7
+   * - Write-back word, SRAM write data of write-backs
+     - 256
+     - 0
+     - 0
+     - 256 on counter 7
+   * - Delay-line write word and read register
+     - 256
+     - 0
+     - 0
+     - 256 on counter 10
+   * - Alignment-buffer read registers
+     - 128
+     - 0
+     - 0
+     - 128 on counter 9
+   * - Alignment checked entries and flags, check stamp
+     - 256
+     - 0
+     - 226
+     - not required
+   * - Crossing-history read registers, both ports
+     - 256
+     - 0
+     - 0
+     - 256 on counter 18
 
-No flip slipped the latency, disturbed ``sda_oe``, changed a frame from
-protected state, changed more than one frame or left a register-file
-register different after a transfer. Every frame changed by a ring flip
-carried ``WEIGHT_ERR``. No flip left state behind, and no triplicated flip
-went uncounted. Of the triplicated flips, 16 were counted on more than one
-counter or twice, and every one of them was explained by a register that
-took the bad copy. A uniform draw over all flops reached the six
-synchronizer flops only once, which is why the reset share below aims at
-them.
+Every aimed flip found its flop in use. The alignment entries and stamp
+changed at most one frame per flip, by zeroing a lane with ``LANE_ERR`` or
+by changing one lane word.
 
-The ``fi-ci`` target ran 4,000 flips (2,000 per stimulus) without a miss
-in 90 s, including an incremental build.
+``make fi-ci`` on commit f481c2d, whose RTL and top-level testbench are
+the same, ran 4,000 uniform and 600 aimed flips and the reset share of
+1,000 reset and 1,000 restart flips with no miss, in 5 min 15 s with the
+build. Run without the build on commit 0a3590e it took 169 s, against
+156 s with ``FI_CI_AIMED=0``.
 
-We ran the reset share with ``make FI_JOBS=2 fi-ci``, seed 1. Its 1,000
-flips (528 in the release window, 472 later) gave no miss, no changed
-frame and no state left behind. The unflipped run took 15 s and the flips
-26 s with two workers. The same share run on the RTL from before the
-majority reset gave 46 misses in 1,000 flips, all of them in synchronizer
-0. Of these, 30 flips changed ``out_strobe`` and a frame, 17 disturbed
-``sda_oe`` and 2 broke the counter rule, and 12 misses fell in the release
-window.
-
-The restart stimulus with one reset was run with ``make -o fi-build
-fi-reset FI_JOBS=2``, seed 1, on the RTL with the triplicated release
-masks in the timing unit and slow control. Its 700 flips (528 in the mid-run
-release window, 172 in the rest of the span) gave no miss, no changed frame
-and no state left behind. A flip that moved the release of one synchronizer
-by a cycle added no count, and a flip that pulsed one synchronizer after the
-release added one or two counts on counters 0, 4 and 6.
-
-With eleven resets, one in every slot cycle, ``make fi-ci FI_JOBS=2``
-passed on seed 1. The unflipped run matched the model before and after
-every reset, and its 1,000 flips (528 covering the first mid-run release
-window, 291 landing next to a fall of ``rst_n``) gave no miss, no changed
-frame and no state left behind. The stimulus took 21 s for the unflipped
-run and 21 s for the flips, with the machine shared with other jobs. Run by
-hand one after the other on that machine, the stimulus with one reset and
-700 flips took 20 s and 24 s, and the one with eleven resets and 1,000
-flips 36 s, so the share grew by about 15 s. The campaign binary was also
-run by hand on seeds 2 and 3 with 1,000 flips each and no miss.
+No miss remains on the current RTL. The campaign does not check that a
+datapath flip is counted (see the pass rules), does not reach the window
+response ``rsp_q``, which no stimulus reads, and makes no flip during a
+pending ring repair, which would need two upsets.
 
 Running
 -------
 
-``make -f dv/fi/fi.mk fi-build`` builds the model and the flop list.
-The ``fi-ci`` target runs the first 2,000 flips of the idle and the commit
-stimulus, then the reset share (``fi-reset``, 1,000 flips of the reset
-stimulus and 1,000 of the restart stimulus). ``fi-full`` runs 10,000 flips
-of the idle and the commit stimulus. ``FI_SEED``, ``FI_JOBS``,
-``FI_CI_FLIPS``, ``FI_RESET_FLIPS`` and ``FI_RESTART_FLIPS`` can be set on
-the command line, and the last two must be at least 528. The logs (one per
-stimulus) and the summary are in ``build/fi``, and the last line of the
-summary has the form ``fi: N passed, M failed``.
+``make -f dv/fi/fi.mk fi-build`` builds the model and the flop list. The
+``fi-ci`` target runs 2,000 uniform and 300 aimed flips of each of the idle
+and the commit stimulus, then the reset share (``fi-reset``, 1,000 flips of
+the reset stimulus and 1,000 of the restart stimulus). ``fi-full`` runs
+10,000 uniform and 1,500 aimed flips of each of the idle and the commit
+stimulus. ``FI_SEED``, ``FI_JOBS``, ``FI_CI_FLIPS``, ``FI_FULL_FLIPS``,
+``FI_CI_AIMED``, ``FI_FULL_AIMED``, ``FI_RESET_FLIPS`` and
+``FI_RESTART_FLIPS`` can be set on the command line, and the last two must
+be at least 528. The logs (one per stimulus) and the summary are in
+``$(BUILD)/fi``. The summary lists every miss with its flop, cycle, frames
+and counters, and its last line has the form ``fi: N passed, M failed``.

@@ -9,6 +9,8 @@ FI_JOBS ?= 4
 FI_BUILD_JOBS ?= 2
 FI_CI_FLIPS ?= 4000
 FI_FULL_FLIPS ?= 20000
+FI_CI_AIMED ?= 600
+FI_FULL_AIMED ?= 3000
 FI_RESET_FLIPS ?= 1000
 FI_RESTART_FLIPS ?= 1000
 FI_ARGS ?=
@@ -40,22 +42,25 @@ fi-build:
 		|| { tail -40 $(FI_BUILD)/build.log; exit 1; }
 
 # One process per stimulus makes the unflipped run and forks FI_JOBS workers
-# that share its checkpoints. The flips are split evenly between the idle
-# and the commit stimulus. A crash, a time-out or a missing worker result
-# fails the run.
+# that share its checkpoints. The uniform flips and the aimed flips (after
+# the uniform ones, round the aimed groups) are each split evenly between
+# the idle and the commit stimulus. A crash, a time-out or a missing worker
+# result fails the run.
 define fi_stimulus
 	@rm -f $(FI_BUILD)/$(1)_$(2).log
 	timeout $(4) $(FI_BUILD)/obj/sl_fi --stimulus $(2) --flops $(FI_BUILD)/flops.txt --seed $(FI_SEED) \
-		--flips $(3) --jobs $(FI_JOBS) $(FI_ARGS) +verilator+rand+reset+2 +verilator+seed+$(FI_SEED) \
-		> $(FI_BUILD)/$(1)_$(2).log 2>&1; echo "exit $$?" >> $(FI_BUILD)/$(1)_$(2).log
+		--flips $(3) --aimed $(or $(5),0) --jobs $(FI_JOBS) $(FI_ARGS) +verilator+rand+reset+2 \
+		+verilator+seed+$(FI_SEED) > $(FI_BUILD)/$(1)_$(2).log 2>&1; echo "exit $$?" >> $(FI_BUILD)/$(1)_$(2).log
 endef
 
+# $(1) run name, $(2) uniform flips, $(3) aimed flips, $(4) time-out per stimulus
 define fi_run
-	$(call fi_stimulus,$(1),idle,$(shell expr $(2) / 2),$(3))
-	$(call fi_stimulus,$(1),commit,$(shell expr $(2) - $(2) / 2),$(3))
-	@python3 dv/fi/summary.py $(FI_JOBS) idle:$(shell expr $(2) / 2):$(FI_BUILD)/$(1)_idle.log \
-		commit:$(shell expr $(2) - $(2) / 2):$(FI_BUILD)/$(1)_commit.log > $(FI_BUILD)/$(1).txt; \
-		status=$$?; cat $(FI_BUILD)/$(1).txt; exit $$status
+	$(call fi_stimulus,$(1),idle,$(shell expr $(2) / 2),$(4),$(shell expr $(3) / 2))
+	$(call fi_stimulus,$(1),commit,$(shell expr $(2) - $(2) / 2),$(4),$(shell expr $(3) - $(3) / 2))
+	@python3 dv/fi/summary.py $(FI_JOBS) \
+		idle:$(shell expr $(2) / 2 + $(3) / 2):$(FI_BUILD)/$(1)_idle.log \
+		commit:$(shell expr $(2) - $(2) / 2 + $(3) - $(3) / 2):$(FI_BUILD)/$(1)_commit.log \
+		> $(FI_BUILD)/$(1).txt; status=$$?; cat $(FI_BUILD)/$(1).txt; exit $$status
 endef
 
 # Flips aimed at the six reset-synchronizer flops, from four crossings
@@ -73,11 +78,11 @@ define fi_reset_run
 endef
 
 fi-ci: fi-build
-	$(call fi_run,ci,$(FI_CI_FLIPS),600)
+	$(call fi_run,ci,$(FI_CI_FLIPS),$(FI_CI_AIMED),600)
 	$(call fi_reset_run)
 
 fi-reset: fi-build
 	$(call fi_reset_run)
 
 fi-full: fi-build
-	$(call fi_run,full,$(FI_FULL_FLIPS),3600)
+	$(call fi_run,full,$(FI_FULL_FLIPS),$(FI_FULL_AIMED),3600)

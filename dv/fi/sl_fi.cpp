@@ -33,6 +33,7 @@ struct Options {
   std::string flops = "build/fi/flops.txt";
   uint64_t seed = 1;
   int flips = 2000;
+  int aimed = 0;  // aimed flips after the uniform ones
   int shard = 0;
   int shards = 1;
   int span = 1536;       // crossings in which flips land
@@ -301,7 +302,10 @@ struct Flop {
   int counter = -1;       // counter that must see the flip
   int counter_min = 1;
   int counter_max = 1;
-  bool free_state = false;  // allowed to differ from the unflipped run once the flip is handled
+  std::vector<std::pair<int, int>> allowed;  // single-copy flop: counters it may raise, and by how much
+  bool event_register = false;  // single-copy event flop: one count on one counter
+  bool weight_err = false;      // a frame it changes must carry WEIGHT_ERR
+  bool free_state = false;      // allowed to differ from the unflipped run once the flip is handled
   uint64_t first_bit = 0;
   size_t offset = 0;
   int triplet = -1;
@@ -311,9 +315,52 @@ struct Flop {
 const std::map<std::string, int> kUnitCounter = {{"u_timing", 0}, {"u_align", 1}, {"u_norm", 2}, {"u_mac", 3},
                                                  {"u_store", 4},  {"u_frame", 5}, {"u_slow", 6}};
 
+// Store state that follows the scrubber's phase. A repair read or a scrub
+// write-back moves the scrubber to another phase for good.
+const char* const kScrubPhase[] = {
+    "sl_top.u_store.u_scrub.",  // pointer, write-back slot and write-back word
+    "sl_top.u_store.u_port.",   // address stage
+    "sl_top.u_store.wdata_q",   // its write data
+    "sl_top.u_store.u_sram.g_bank[0].u_data.rd_out",  // macro read registers
+    "sl_top.u_store.u_sram.g_bank[1].u_data.rd_out",
+    "sl_top.u_store.u_sram.u_check.rd_out",
+    "sl_top.u_store.u_result.",  // data stage
+    "sl_top.u_store.word_q",     // bus word, loaded from every read
+};
+
+// Holding registers loaded before every use
+const char* const kLoadedBeforeUse[] = {
+    "sl_top.u_store.rsp_q",                 // window response: loaded in the edge that enters WinDone
+    "sl_top.u_store.u_loader.copy_word_q",  // copy word: loaded by every copy read before its write
+};
+
+// Counters a single-copy flop may raise, and by how much. Such a flop feeds
+// every copy of a triplicated register alike and puts at most one wrong bit
+// into one codeword, so counters 0 to 6 and 8 never count it. An event
+// register flip is one false event on any counter.
+struct Allowance {
+  const char* scope;
+  int counter;
+  int most;
+};
+const Allowance kAllowances[] = {
+    {"sl_top.u_store.u_sram.", kCntSramSingle, 1},  // macro read register, one read
+    {"sl_top.u_store.wdata_q", kCntSramSingle, 4},  // written word, read as an SRAM flip is
+    {"sl_top.u_store.u_loader.copy_word_q", kCntSramSingle, 4},
+    {"sl_top.u_store.u_scrub.wb_word_q", kCntSramSingle, 4},
+    {"sl_top.u_store.word_q", kCntRingRepair, 1},  // bus word, parity from the decoder
+    {"sl_top.u_mac.repair_q", kCntRingRepair, 1},  // repair request
+    {"sl_top.u_align.g_lane[", kCntAlignEcc, 1},   // buffer read port and checked entry
+    {"sl_top.u_align.g_lane[", kCntStamp, 1},
+    {"sl_top.u_align.rd_stamp_q", kCntStamp, 1},
+    {"sl_top.u_frame.u_dline.", kCntDlineEcc, 1},
+    {"sl_top.u_timing.u_hist.", kCntHistEcc, 2},
+};
+
 void classify(Flop& flop) {
   const std::string& n = flop.name;
   auto has = [&](const char* text) { return n.find(text) != std::string::npos; };
+  auto starts = [&](const char* text) { return n.compare(0, std::strlen(text), text) == 0; };
   std::string leaf = n.substr(n.rfind('.') + 1);
   std::string unit;
   for (const auto& entry : kUnitCounter) {
@@ -358,15 +405,24 @@ void classify(Flop& flop) {
     flop.kind = Kind::kRing;
     flop.group = "weight rings";
     flop.counter = kCntRingRepair;
+    flop.weight_err = true;
   } else {
     flop.kind = Kind::kDatapath;
     flop.group = unit.empty() ? "sl_top" : unit;
+    for (const Allowance& allowance : kAllowances) {
+      if (starts(allowance.scope)) flop.allowed.push_back({allowance.counter, allowance.most});
+    }
+    // Event registers
+    flop.event_register = leaf == "evt_q" || leaf == "tmr_evt_q";
+    // Bus word, parity from the decoder
+    flop.weight_err = n == "sl_top.u_store.word_q";
   }
-
-  // A repair read or a scrub write-back takes SRAM port cycles, and the
-  // scrubber then runs at another phase for good, so the port and scrub
-  // sequencing is left out of the recovery check.
-  if (unit == "u_store" && !(leaf == "mem" && has("u_sram."))) flop.free_state = true;
+  for (const char* scope : kScrubPhase) {
+    if (starts(scope)) flop.free_state = true;
+  }
+  for (const char* scope : kLoadedBeforeUse) {
+    if (n == scope) flop.free_state = true;
+  }
 }
 
 struct FlopTable {
@@ -684,6 +740,12 @@ struct Injection {
   size_t flop = 0;
   int64_t bit = 0;
   int64_t cycle = 0;  // campaign cycle, 0 is cycle 0 of the first span crossing
+  int aim = -1;       // aimed group, or -1 for a uniform draw
+  // Write-back flips need a corrected error, planted before the scrub read
+  bool planted = false;
+  size_t plant_flop = 0;
+  int64_t plant_bit = 0;
+  int64_t plant_cycle = 0;
 };
 
 struct Outcome {
@@ -691,7 +753,9 @@ struct Outcome {
   bool strobe_slip = false;
   bool sda_disturbed = false;
   bool weight_err_ok = true;
-  std::string latent;
+  std::string latent;   // state left wrong at the end of the watch with no repair under way
+  std::string pending;  // state left wrong that a counter reports and the design repairs by itself
+  bool live = true;     // aimed flop found in use in the flipped cycle
   int crossings = 0;  // watched after the flip
   std::array<int64_t, kCounters> delta{};
   std::vector<uint8_t> lone;  // per triplet, copies seen disagreeing alone
@@ -759,6 +823,101 @@ std::vector<Area> target_areas(const Plan& plan) {
   return areas;
 }
 
+// STORE TRACE
+// The field positions follow the packed port, result, loader, bus and
+// scrubber structs of the weight store, so their widths are checked.
+enum StoreOp { kOpLoad = 2, kOpRepair = 3, kOpCheck = 4, kOpCopyRead = 5, kOpScrubRead = 9 };
+constexpr int kEngCopyWrite = 7;
+constexpr int kSramAw = 9;
+
+struct Voted {
+  const Flop* copies[3] = {nullptr, nullptr, nullptr};
+  uint32_t field(int lo, int width) const {
+    uint32_t value = 0;
+    for (int b = 0; b < width; b++) {
+      int votes = 0;
+      for (const Flop* copy : copies) votes += bit_of(copy->data, *copy, 0, lo + b);
+      if (votes >= 2) value |= 1u << b;
+    }
+    return value;
+  }
+};
+
+struct StoreTrace {
+  Voted result;  // {op[4], group[5], last, addr[9]}
+  Voted port;    // {ce, we, addr[9], op[4], group[5], last}
+  Voted eng;     // {state[3], count[9], progress[11][5]}
+  Voted bus;     // {valid, group[5]}
+  Voted scrub;   // {pointer[9], wb_valid, wb_addr[9]}
+
+  struct Cycle {
+    uint16_t addr;  // data-stage address
+    uint8_t op;     // data-stage operation
+    uint8_t eng;    // loader state
+    bool bus_valid;
+    uint8_t bus_group;
+    bool port_write;
+  };
+  std::vector<Cycle> cycles;
+
+  bool set_up(const std::vector<Flop>& flops, std::string* error) {
+    const std::pair<Voted*, std::string> wanted[] = {{&result, "sl_top.u_store.u_result"},
+                                                     {&port, "sl_top.u_store.u_port"},
+                                                     {&eng, "sl_top.u_store.u_loader.u_eng"},
+                                                     {&bus, "sl_top.u_store.u_bus"},
+                                                     {&scrub, "sl_top.u_store.u_scrub.u_scrub"}};
+    const int widths[] = {4 + 5 + 1 + kSramAw, 2 + kSramAw + 4 + 5 + 1, 3 + kSramAw + 11 * 5, 1 + 5, 2 * kSramAw + 1};
+    for (int w = 0; w < 5; w++) {
+      for (int k = 0; k < 3; k++) {
+        std::string name = wanted[w].second + ".g_copy[" + std::to_string(k) + "].copy_q";
+        for (const Flop& flop : flops) {
+          if (flop.name == name) wanted[w].first->copies[k] = &flop;
+        }
+        const Flop* copy = wanted[w].first->copies[k];
+        if (!copy) {
+          *error = "store trace: " + name + " is missing";
+          return false;
+        }
+        if (copy->bits != widths[w] || copy->elements != 1) {
+          *error = "store trace: " + name + " has " + std::to_string(copy->bits) + " bits, " +
+                   std::to_string(widths[w]) + " expected; update the field positions in sl_fi.cpp";
+          return false;
+        }
+      }
+    }
+    return true;
+  }
+
+  void record() {
+    Cycle c;
+    c.addr = static_cast<uint16_t>(result.field(0, kSramAw));
+    c.op = static_cast<uint8_t>(result.field(kSramAw + 6, 4));
+    c.eng = static_cast<uint8_t>(eng.field(kSramAw + 11 * 5, 3));
+    c.bus_valid = bus.field(5, 1);
+    c.bus_group = static_cast<uint8_t>(bus.field(0, 5));
+    c.port_write = port.field(2 + kSramAw + 4 + 5 + 1 - 2, 2) == 3;
+    cycles.push_back(c);
+  }
+  bool wb_pending() const { return scrub.field(kSramAw, 1); }
+  bool port_write_now() const { return port.field(2 + kSramAw + 4 + 5 + 1 - 2, 2) == 3; }
+};
+
+// AIMED FLIPS
+enum class Live { kAlways, kWbPending, kPortWrite };
+
+struct AimGroup {
+  std::string label;
+  std::vector<std::pair<size_t, int64_t>> bits;  // flop and bit
+  std::vector<int> bit_bank;  // SRAM macro read registers: bank of the data macro, -1 for the check bits
+  std::vector<int64_t> cycles;  // campaign cycles; each draw takes one and adds an offset
+  int offset_lo = 0;
+  int offset_hi = 0;
+  bool plant = false;  // plant a single error in the word that the scrub read of the cycle meets
+  bool bus_lanes = false;  // bus word: only the lanes of the group on the bus are in use
+  Live live = Live::kAlways;
+  int expect_counter = -1;  // a flip in use must be counted here at least once
+};
+
 struct Campaign {
   Options options;
   FlopTable table;
@@ -781,10 +940,16 @@ struct Campaign {
   int64_t window_from = 0;  // first cycle of the release window
   std::vector<std::pair<int64_t, int64_t>> falls;  // restart stimulus: cycles around every fall of rst_n
 
+  StoreTrace trace;
+  std::vector<AimGroup> aims;
+  std::vector<int> ring_lanes;  // lanes of every weight group
+
   // Backdoor weight loads inside the replayed cycles, by campaign cycle
   std::map<int64_t, std::vector<const BackdoorWrite*>> backdoor;
   uint64_t* sram_data[2] = {nullptr, nullptr};
   uint8_t* sram_check = nullptr;
+  const Flop* sram_flop[2] = {nullptr, nullptr};
+  const Flop* check_flop = nullptr;
 
   // The harness writes backdoor loads straight into the SRAM arrays, so a
   // replay that passes one must write it again.
@@ -824,6 +989,7 @@ struct Campaign {
     Random random(mix(options.seed * 1000003ull + uint64_t(index) + stream));
     Injection injection;
     injection.index = index;
+    if (index >= options.flips) return draw_aimed(index, random);
 
     // Reset stimulus: every synchronizer bit in every cycle of the release
     // window, in that order, then random bits and cycles after it. In the
@@ -878,11 +1044,108 @@ struct Campaign {
     return injection;
   }
 
-  void flip(const Injection& injection) {
-    const Flop& flop = table.flops[injection.flop];
-    int element = static_cast<int>(injection.bit / flop.bits);
-    int bit = static_cast<int>(injection.bit % flop.bits);
+  // Round the groups in turn
+  Injection draw_aimed(int index, Random& random) const {
+    Injection injection;
+    injection.index = index;
+    injection.aim = (index - options.flips) % static_cast<int>(aims.size());
+    const AimGroup& aim = aims[size_t(injection.aim)];
+    int64_t base = aim.cycles[random.next() % aim.cycles.size()];
+    injection.cycle = base + aim.offset_lo + int64_t(random.next() % uint64_t(aim.offset_hi - aim.offset_lo + 1));
+    const StoreTrace::Cycle* at = base < int64_t(trace.cycles.size()) ? &trace.cycles[size_t(base)] : nullptr;
+    size_t pick = random.next() % aim.bits.size();
+    if (!aim.bit_bank.empty()) {
+      // Check bits and the data macro of the address's bank
+      int bank = at ? at->addr >> 8 : -1;
+      std::vector<size_t> used;
+      for (size_t i = 0; i < aim.bits.size(); i++) {
+        if (aim.bit_bank[i] < 0 || aim.bit_bank[i] == bank) used.push_back(i);
+      }
+      pick = used[random.next() % used.size()];
+    }
+    if (aim.bus_lanes && at && at->bus_group < ring_lanes.size()) {
+      // The last group has fewer lanes than a bus word carries
+      std::vector<size_t> used;
+      for (size_t i = 0; i < aim.bits.size(); i++) {
+        if (aim.bits[i].second / 7 < ring_lanes[at->bus_group]) used.push_back(i);
+      }
+      if (!used.empty()) pick = used[random.next() % used.size()];
+    }
+    injection.flop = aim.bits[pick].first;
+    injection.bit = aim.bits[pick].second;
+    if (aim.plant && at) {
+      int address = at->addr;
+      int bit = static_cast<int>(random.next() % 72);
+      injection.planted = true;
+      injection.plant_cycle = base - 1;  // the macro reads the word at the end of the address stage
+      if (bit < 64) {
+        injection.plant_flop = size_t(sram_flop[address >> 8] - table.flops.data());
+        injection.plant_bit = int64_t(address & 0xFF) * 64 + bit;
+      } else {
+        injection.plant_flop = size_t(check_flop - table.flops.data());
+        injection.plant_bit = int64_t(address) * 8 + (bit - 64);
+      }
+    }
+    return injection;
+  }
+
+  void flip_bit(size_t index, int64_t at) {
+    const Flop& flop = table.flops[index];
+    int element = static_cast<int>(at / flop.bits);
+    int bit = static_cast<int>(at % flop.bits);
     flop.data[size_t(element) * flop.ent_size + bit / 8] ^= static_cast<uint8_t>(1u << (bit % 8));
+  }
+  void flip(const Injection& injection) { flip_bit(injection.flop, injection.bit); }
+
+  // An SRAM single error and a ring word with bad parity are repaired and
+  // counted later, so they are pending. Any other difference is latent.
+  void judge_state(const std::vector<uint8_t>& seen, const std::vector<uint8_t>& gold, Outcome* outcome) const {
+    char text[160];
+    auto note = [](std::string* where, const std::string& what) {
+      if (where->empty()) *where = what;
+    };
+    for (const Flop& f : table.flops) {
+      if (f.free_state || f.kind == Kind::kExcluded) continue;
+      if (first_difference(f, seen, gold) < 0) continue;
+      if (&f == check_flop || &f == sram_flop[0] || &f == sram_flop[1]) {
+        for (int address = 0; address < 512; address++) {
+          const Flop& data = *sram_flop[address >> 8];
+          uint64_t d_seen = 0;
+          uint64_t d_gold = 0;
+          std::memcpy(&d_seen, seen.data() + data.offset + size_t(address & 0xFF) * 8, 8);
+          std::memcpy(&d_gold, gold.data() + data.offset + size_t(address & 0xFF) * 8, 8);
+          uint8_t c_seen = seen[check_flop->offset + size_t(address)];
+          uint8_t c_gold = gold[check_flop->offset + size_t(address)];
+          if (d_seen == d_gold && c_seen == c_gold) continue;
+          uint8_t clean = secded72_check_byte(secded72_encode(d_gold));
+          int off = __builtin_popcountll(d_seen ^ d_gold) + __builtin_popcount(uint8_t(c_seen ^ clean));
+          bool codeword = c_seen == secded72_check_byte(secded72_encode(d_seen));
+          snprintf(text, sizeof text, "SRAM word 0x%03X %d bit%s off the unflipped codeword%s", address, off,
+                   off == 1 ? "" : "s", off > 1 && codeword ? ", itself a clean codeword" : "");
+          note(off == 1 ? &outcome->pending : &outcome->latent, text);
+        }
+        continue;
+      }
+      if (f.kind == Kind::kRing) {
+        const uint8_t* a = seen.data() + f.offset;
+        const uint8_t* b = gold.data() + f.offset;
+        for (int word = 0; word < f.bits / 7; word++) {
+          int s_word = 0;
+          int g_word = 0;
+          for (int bit = 0; bit < 7; bit++) {
+            s_word |= bit_of(a, f, 0, 7 * word + bit) << bit;
+            g_word |= bit_of(b, f, 0, 7 * word + bit) << bit;
+          }
+          if (s_word == g_word) continue;
+          bool odd = __builtin_popcount(unsigned(s_word)) & 1;
+          snprintf(text, sizeof text, "%s word %d (lane %d, depth %d) %s parity", f.name.c_str(), word,
+                   word / kMacCycles, word % kMacCycles, odd ? "with bad" : "with good");
+          note(odd ? &outcome->pending : &outcome->latent, text);
+        }
+        continue;
+      }
+      note(&outcome->latent, bit_name(f, first_difference(f, seen, gold)));
+    }
   }
 
   Outcome run(const Injection& injection) {
@@ -890,12 +1153,17 @@ struct Campaign {
     outcome.crossings = 0;
     outcome.lone.assign(triplets.size(), 0);
     const Flop& flop = table.flops[injection.flop];
-    size_t k = static_cast<size_t>(injection.cycle / checkpoint_cycle(1));
-    int watch = flop.group == "weight SRAM" ? options.sram_window : options.window;
+    const int64_t first_cycle = injection.planted ? std::min(injection.plant_cycle, injection.cycle) : injection.cycle;
+    size_t k = static_cast<size_t>(first_cycle / checkpoint_cycle(1));
+    // A flip that can leave an SRAM word wrong is watched for a full sweep
+    bool sram_watch = flop.group == "weight SRAM" || injection.planted ||
+                      std::any_of(flop.allowed.begin(), flop.allowed.end(),
+                                  [](const std::pair<int, int>& a) { return a.first == kCntSramSingle && a.second > 1; });
+    int watch = sram_watch ? options.sram_window : options.window;
     int64_t watch_end = injection.cycle + int64_t(watch) * kSlotCycles;
     // The commit check and the loader take port cycles from the scrubber, so
     // an SRAM flip that the commit can delay is watched past its end.
-    if (flop.group == "weight SRAM" && delays_scrub(injection.cycle))
+    if (sram_watch && delays_scrub(injection.cycle))
       watch_end = std::max(watch_end, commit_end + int64_t(options.sram_window) * kSlotCycles);
     size_t end = k + 1;
     while (checkpoint_cycle(end) < watch_end) end++;
@@ -937,7 +1205,7 @@ struct Campaign {
           outcome.crossings = static_cast<int>((cycle - injection.cycle) / kSlotCycles);
           if (differs.empty()) break;
           if (at >= last) {
-            outcome.latent = differs;
+            judge_state(snap, golden.snaps[at], &outcome);
             outcome.config = config_difference(triplets, table.flops, snap, golden.snaps[at]);
             break;
           }
@@ -948,6 +1216,7 @@ struct Campaign {
       const uint8_t expected_out = golden.outputs[cycle];
       apply_inputs(*top, golden.inputs[cycle], expected_out & 2);
       replay_backdoor(cycle);
+      if (injection.planted && cycle == injection.plant_cycle) flip_bit(injection.plant_flop, injection.plant_bit);
 
       // Outputs of the previous edge
       bool strobe = top->out_strobe;
@@ -959,12 +1228,278 @@ struct Campaign {
         if (words != golden.frames[x]) outcome.spoiled.push_back({x, words});
       }
 
-      if (cycle == injection.cycle) flip(injection);
+      if (cycle == injection.cycle) {
+        if (injection.aim >= 0) {
+          Live live = aims[size_t(injection.aim)].live;
+          if (live == Live::kWbPending) outcome.live = trace.wb_pending();
+          if (live == Live::kPortWrite) outcome.live = trace.port_write_now();
+        }
+        flip(injection);
+      }
       clock(*top, *context);
     }
     return outcome;
   }
 };
+
+// A named flop missing from the flop list stops the campaign, so that an RTL
+// change cannot drop an aim unseen.
+bool build_aims(Campaign* campaign, std::string* error) {
+  const FlopTable& table = campaign->table;
+  const StoreTrace& trace = campaign->trace;
+  const int64_t span = campaign->span_cycles;
+  auto find = [&](const std::string& name, size_t* index) {
+    for (size_t i = 0; i < table.flops.size(); i++) {
+      if (table.flops[i].name == name && table.flops[i].kind != Kind::kExcluded) {
+        *index = i;
+        return true;
+      }
+    }
+    *error = "aimed flop " + name + " is not in the flop list; the RTL changed, so update the aimed list here "
+             "and in the Aimed flips section of the fault injection note";
+    return false;
+  };
+  // Bits lo to lo + count - 1 of one element-less flop, or all its bits
+  auto bits = [&](const std::string& name, std::vector<std::pair<size_t, int64_t>>* out, int64_t lo = 0,
+                  int64_t count = -1) {
+    size_t f = 0;
+    if (!find(name, &f)) return false;
+    const Flop& flop = table.flops[f];
+    int64_t total = int64_t(flop.bits) * flop.elements;
+    if (count < 0) count = total - lo;
+    if (lo + count > total) {
+      *error = "aimed flop " + name + " has " + std::to_string(total) + " bits, fewer than the aimed list expects";
+      return false;
+    }
+    for (int64_t b = lo; b < lo + count; b++) out->push_back({f, b});
+    return true;
+  };
+  auto phase = [&](int cycle) {
+    std::vector<int64_t> cycles;
+    for (int64_t c = cycle; c < span; c += kSlotCycles) cycles.push_back(c);
+    return cycles;
+  };
+  auto where = [&](auto holds, int lead = 0, int lag = 0) {
+    std::vector<int64_t> cycles;
+    for (int64_t c = lead; c + lag < span && c < int64_t(trace.cycles.size()); c++) {
+      if (holds(trace.cycles[size_t(c)])) cycles.push_back(c);
+    }
+    return cycles;
+  };
+  std::vector<AimGroup>& aims = campaign->aims;
+  auto add = [&](AimGroup aim) {
+    if (!aim.cycles.empty()) aims.push_back(aim);
+  };
+
+  // SRAM read-bank select: the bank bit of the data-stage address picks the
+  // data macro that goes with the check bits, in every copy of the voted
+  // register, in the data cycle of each kind of read.
+  const std::pair<int, const char*> reads[] = {
+      {kOpScrubRead, "scrub"}, {kOpLoad, "load"}, {kOpCheck, "check"}, {kOpCopyRead, "copy"}};
+  for (const auto& [op, what] : reads) {
+    auto cycles = where([op = op](const StoreTrace::Cycle& c) { return c.op == op; });
+    for (int k = 0; k < 3; k++) {
+      AimGroup aim;
+      aim.label = "SRAM read-bank select, u_result copy " + std::to_string(k) + ", " + what + " read";
+      if (!bits("sl_top.u_store.u_result.g_copy[" + std::to_string(k) + "].copy_q", &aim.bits, kSramAw - 1, 1))
+        return false;
+      aim.cycles = cycles;
+      add(aim);
+    }
+    // The macro read registers hold the codeword between the arrays and the decoder
+    AimGroup aim;
+    aim.label = std::string("SRAM macro read registers, ") + what + " read";
+    if (!bits("sl_top.u_store.u_sram.u_check.rd_out", &aim.bits)) return false;
+    aim.bit_bank.assign(aim.bits.size(), -1);
+    for (int b = 0; b < 2; b++) {
+      if (!bits("sl_top.u_store.u_sram.g_bank[" + std::to_string(b) + "].u_data.rd_out", &aim.bits)) return false;
+      aim.bit_bank.resize(aim.bits.size(), b);
+    }
+    aim.cycles = cycles;
+    aim.expect_counter = kCntSramSingle;
+    add(aim);
+  }
+
+  // Activation-buffer bank select of the MAC array, in every cycle: it
+  // writes one frame's activations and reads another's. Before its mend it
+  // is the single flop bank_q; after it the voted u_bank, with the MAC cycle
+  // (u_mac_cycle) and the slot state (u_conv_slot), which also steer two
+  // frames. Neither form present stops the campaign.
+  auto every_cycle = [&]() {
+    std::vector<int64_t> cycles;
+    for (int64_t c = 0; c < span; c++) cycles.push_back(c);
+    return cycles;
+  };
+  auto is_flop = [&](const std::string& name) {
+    for (const Flop& flop : table.flops) {
+      if (flop.name == name && flop.kind != Kind::kExcluded) return true;
+    }
+    return false;
+  };
+  if (is_flop("sl_top.u_mac.bank_q")) {
+    AimGroup aim;
+    aim.label = "activation-buffer bank select, u_mac.bank_q";
+    if (!bits("sl_top.u_mac.bank_q", &aim.bits)) return false;
+    aim.cycles = every_cycle();
+    add(aim);
+  } else {
+    for (int k = 0; k < 3; k++) {
+      AimGroup aim;
+      aim.label = "activation-buffer bank select, u_mac.u_bank copy " + std::to_string(k);
+      if (!bits("sl_top.u_mac.u_bank.g_copy[" + std::to_string(k) + "].copy_q", &aim.bits)) return false;
+      aim.cycles = every_cycle();
+      add(aim);
+    }
+    const std::pair<const char*, const char*> regs[] = {{"u_mac_cycle", "MAC cycle"}, {"u_conv_slot", "MAC slot state"}};
+    for (const auto& [reg, what] : regs) {
+      AimGroup aim;
+      aim.label = std::string(what) + ", u_mac." + reg + " copies";
+      for (int k = 0; k < 3; k++) {
+        if (!bits("sl_top.u_mac." + std::string(reg) + ".g_copy[" + std::to_string(k) + "].copy_q", &aim.bits))
+          return false;
+      }
+      aim.cycles = every_cycle();
+      add(aim);
+    }
+  }
+
+  // Weight bus word while it loads a ring
+  {
+    AimGroup aim;
+    aim.label = "weight bus word, load deliveries";
+    if (!bits("sl_top.u_store.word_q", &aim.bits)) return false;
+    aim.cycles = where([](const StoreTrace::Cycle& c) { return c.bus_valid; });
+    aim.expect_counter = kCntRingRepair;
+    aim.bus_lanes = true;
+    for (int q = 0;; q++) {
+      std::string name = "sl_top.u_mac.g_ring[" + std::to_string(q) + "].u_ring.ring_q";
+      if (!is_flop(name)) break;
+      size_t f = 0;
+      find(name, &f);
+      campaign->ring_lanes.push_back(table.flops[f].bits / (kMacCycles * 7));
+    }
+    if (campaign->ring_lanes.empty()) {
+      *error = "aimed list: no weight ring found";
+      return false;
+    }
+    add(aim);
+  }
+
+  // Loader copy word, in the cycle in which the copy write takes it
+  {
+    AimGroup aim;
+    aim.label = "loader copy word, copy writes";
+    if (!bits("sl_top.u_store.u_loader.copy_word_q", &aim.bits)) return false;
+    aim.cycles = where([](const StoreTrace::Cycle& c) { return c.eng == kEngCopyWrite; });
+    aim.expect_counter = kCntSramSingle;
+    add(aim);
+    AimGroup data;
+    data.label = "SRAM write data, copy writes";
+    if (!bits("sl_top.u_store.wdata_q", &data.bits)) return false;
+    data.cycles = where([](const StoreTrace::Cycle& c) { return c.port_write; });
+    data.expect_counter = kCntSramSingle;
+    add(data);
+  }
+
+  // Scrubber write-back word and the write data that carries it. A
+  // write-back follows only a corrected error, so a single error is planted
+  // in the word just before a scrub read of it, and the flip lands while the
+  // write-back waits or is written.
+  {
+    auto scrub = where([](const StoreTrace::Cycle& c) { return c.op == kOpScrubRead; }, 1, 6);
+    AimGroup aim;
+    aim.label = "scrubber write-back word, planted error";
+    if (!bits("sl_top.u_store.u_scrub.wb_word_q", &aim.bits)) return false;
+    aim.cycles = scrub;
+    aim.offset_lo = 1;  // the post loads the word in the data cycle, the write-back is granted in the next
+    aim.offset_hi = 1;
+    aim.plant = true;
+    aim.live = Live::kWbPending;
+    aim.expect_counter = kCntSramSingle;
+    add(aim);
+    AimGroup data;
+    data.label = "SRAM write data, write-back of a planted error";
+    if (!bits("sl_top.u_store.wdata_q", &data.bits)) return false;
+    data.cycles = scrub;
+    data.offset_lo = 2;  // address stage of the write-back
+    data.offset_hi = 2;
+    data.plant = true;
+    data.live = Live::kPortWrite;
+    data.expect_counter = kCntSramSingle;
+    add(data);
+  }
+
+  // Delay line: the encoded word in its write cycle (crossing cycle 8) and
+  // the read register in the output cycle (crossing cycle 10)
+  {
+    AimGroup write;
+    write.label = "delay-line write word, write cycle";
+    if (!bits("sl_top.u_frame.u_dline.code_q", &write.bits)) return false;
+    write.cycles = phase(8);
+    write.expect_counter = kCntDlineEcc;
+    add(write);
+    AimGroup read;
+    read.label = "delay-line read register, output cycle";
+    if (!bits("sl_top.u_frame.u_dline.u_ram.rdata_o", &read.bits)) return false;
+    read.cycles = phase(10);
+    read.expect_counter = kCntDlineEcc;
+    add(read);
+  }
+
+  // Alignment buffers: the read registers in cycle 1, the decoded entry and
+  // its flags and the stamp they are checked against in cycle 2
+  {
+    AimGroup read;
+    read.label = "alignment-buffer read registers, read cycle";
+    AimGroup entry;
+    entry.label = "alignment checked entries and flags, check cycle";
+    for (int l = 0; l < kLinks; l++) {
+      std::string lane = "sl_top.u_align.g_lane[" + std::to_string(l) + "].u_lane.";
+      if (!bits(lane + "u_buf.rdata_o", &read.bits)) return false;
+      for (const char* leaf : {"entry_q", "single_q", "double_q"}) {
+        if (!bits(lane + leaf, &entry.bits)) return false;
+      }
+    }
+    read.cycles = phase(1);
+    read.expect_counter = kCntAlignEcc;
+    add(read);
+    entry.cycles = phase(2);
+    add(entry);
+    AimGroup stamp;
+    stamp.label = "alignment check stamp rd_stamp_q[1], check cycle";
+    size_t f = 0;
+    if (!find("sl_top.u_align.rd_stamp_q", &f)) return false;
+    int half = table.flops[f].bits / 2;
+    if (!bits("sl_top.u_align.rd_stamp_q", &stamp.bits, half, half)) return false;
+    stamp.cycles = phase(2);
+    add(stamp);
+  }
+
+  // Crossing history: the read registers of the rd port (cycle 2) and the
+  // out port (cycle 9)
+  {
+    size_t f = 0;
+    if (!find("sl_top.u_timing.u_hist.u_ram.rdata_o", &f)) return false;
+    int width = table.flops[f].bits / 2;
+    AimGroup rd;
+    rd.label = "crossing-history read register, rd port";
+    if (!bits("sl_top.u_timing.u_hist.u_ram.rdata_o", &rd.bits, 0, width)) return false;
+    rd.cycles = phase(2);
+    rd.expect_counter = kCntHistEcc;
+    add(rd);
+    AimGroup out;
+    out.label = "crossing-history read register, out port";
+    if (!bits("sl_top.u_timing.u_hist.u_ram.rdata_o", &out.bits, width, width)) return false;
+    out.cycles = phase(9);
+    out.expect_counter = kCntHistEcc;
+    add(out);
+  }
+  if (aims.empty()) {
+    *error = "no aimed group has a cycle in the span";
+    return false;
+  }
+  return true;
+}
 
 }  // namespace
 
@@ -976,6 +1511,7 @@ int main(int argc, char** argv) {
     if (arg == "--flops") options.flops = value();
     else if (arg == "--seed") options.seed = std::strtoull(value().c_str(), nullptr, 0);
     else if (arg == "--flips") options.flips = std::atoi(value().c_str());
+    else if (arg == "--aimed") options.aimed = std::max(0, std::atoi(value().c_str()));
     else if (arg == "--span") options.span = std::atoi(value().c_str());
     else if (arg == "--window") options.window = std::atoi(value().c_str());
     else if (arg == "--list") options.list = true;
@@ -1048,6 +1584,7 @@ int main(int argc, char** argv) {
       }
       if (!campaign.counters.ok()) error = "upset counter copies not found";
       if (error.empty()) find_triplets(campaign.table, &campaign.triplets, &error);
+      if (error.empty()) campaign.trace.set_up(campaign.table.flops, &error);
     }
     // Crossings restart from a negative number in every segment
     if (x < previous_x) segment++;
@@ -1057,6 +1594,7 @@ int main(int argc, char** argv) {
     const int64_t cycle = static_cast<int64_t>(g.inputs.size());
     if (segment > 0 && x == 0 && c == 0) g.segment_c0.push_back(cycle);
     g.inputs.push_back(capture_inputs(top));
+    campaign.trace.record();
     g.outputs.push_back(static_cast<uint8_t>((top.out_strobe & 1) | (top.sda_oe & 1) << 1));
     g.frame_at.push_back(c == 0 ? static_cast<int>(g.frames.size()) : -1);
     if (c == 0) {
@@ -1122,14 +1660,33 @@ int main(int argc, char** argv) {
   }
   for (const Flop& flop : table.flops) {
     for (int b = 0; b < 2; b++) {
-      if (flop.name == "sl_top.u_store.u_sram.g_bank[" + std::to_string(b) + "].u_data.mem")
+      if (flop.name == "sl_top.u_store.u_sram.g_bank[" + std::to_string(b) + "].u_data.mem") {
         campaign.sram_data[b] = reinterpret_cast<uint64_t*>(flop.data);
+        campaign.sram_flop[b] = &flop;
+      }
     }
-    if (flop.name == "sl_top.u_store.u_sram.u_check.mem") campaign.sram_check = flop.data;
+    if (flop.name == "sl_top.u_store.u_sram.u_check.mem") {
+      campaign.sram_check = flop.data;
+      campaign.check_flop = &flop;
+    }
   }
-  if (!campaign.backdoor.empty() && (!campaign.sram_data[0] || !campaign.sram_data[1] || !campaign.sram_check)) {
-    std::printf("FAIL the SRAM arrays for the backdoor loads are not in the flop list\n");
+  if (!campaign.sram_flop[0] || !campaign.sram_flop[1] || !campaign.check_flop ||
+      campaign.sram_flop[0]->elements != 256 || campaign.sram_flop[0]->ent_size != 8 ||
+      campaign.check_flop->elements != 512 || campaign.check_flop->ent_size != 1) {
+    std::printf("FAIL the SRAM arrays are not in the flop list as 2 x 256 x 64 and 512 x 8 bits\n");
     return 1;
+  }
+  if (options.aimed > 0) {
+    if (options.stimulus != "idle" && options.stimulus != "commit") {
+      std::printf("FAIL aimed flips run in the idle and the commit stimulus only\n");
+      return 1;
+    }
+    if (!build_aims(&campaign, &error)) {
+      std::printf("FAIL %s\n", error.c_str());
+      return 1;
+    }
+    for (const AimGroup& aim : campaign.aims)
+      std::printf("AIM_GROUP %s|%zu bits|%zu cycles\n", aim.label.c_str(), aim.bits.size(), aim.cycles.size());
   }
   if (options.stimulus == "reset" || options.stimulus == "restart") {
     // The mid-run release window opens as many crossings before the first
@@ -1245,6 +1802,9 @@ int main(int argc, char** argv) {
     }
     return ok ? 0 : 1;
   }
+  // Uniform flips are tallied by flop group and target area, aimed flips by
+  // aimed group. Latent counts flips whose state was left wrong (misses),
+  // pending those left with a repair under way (not misses).
   struct Tally {
     uint64_t flips = 0;
     uint64_t misses = 0;
@@ -1252,8 +1812,11 @@ int main(int argc, char** argv) {
     uint64_t latent = 0;
     uint64_t counted = 0;
     uint64_t shared = 0;  // triplicated flips counted twice or on two units
+    uint64_t pending = 0;
+    uint64_t live = 0;  // aimed flips that found their flop in use
   };
   std::map<std::string, Tally> tally;
+  std::map<std::string, Tally> aim_tally;
   struct AreaTally {
     uint64_t flips = 0;
     uint64_t misses = 0;
@@ -1264,9 +1827,11 @@ int main(int argc, char** argv) {
   std::map<std::string, uint64_t> causes;
   started = std::chrono::steady_clock::now();
   const int stride = options.shards * options.jobs;
-  for (int index = options.shard * options.jobs + worker; index < options.flips; index += stride) {
+  const int total = options.flips + (campaign.aims.empty() ? 0 : options.aimed);
+  for (int index = options.shard * options.jobs + worker; index < total; index += stride) {
     Injection injection = campaign.draw(index);
     const Flop& flop = table.flops[injection.flop];
+    const AimGroup* aim = injection.aim >= 0 ? &campaign.aims[size_t(injection.aim)] : nullptr;
     Outcome outcome = campaign.run(injection);
     const auto& golden_frames = campaign.golden.frames;
 
@@ -1284,14 +1849,15 @@ int main(int argc, char** argv) {
     bool protected_state = flop.kind == Kind::kTmr || flop.kind == Kind::kEcc;
     if (protected_state && !outcome.spoiled.empty()) found.push_back("frame spoiled by protected state");
     if (!protected_state && outcome.spoiled.size() > 1) found.push_back("more than one frame spoiled");
-    if (flop.kind == Kind::kRing) {
+    if (flop.weight_err) {
       for (const auto& spoiled : outcome.spoiled) {
         if (!(unpack_frame(spoiled.second).status & kWeightErr)) {
-          found.push_back("ring frame without WEIGHT_ERR");
+          found.push_back("weight frame without WEIGHT_ERR");
           break;
         }
       }
     }
+    if (!outcome.latent.empty()) found.push_back("state left wrong at the end of the watch");
     // A triplicated copy is counted on its own unit, and once more on every
     // unit, its own included, whose registers took the bad copy. A register
     // took it when that copy alone disagreed with the other two after the flip.
@@ -1311,6 +1877,8 @@ int main(int argc, char** argv) {
       low[flop.counter] = flop.counter_min;
       high[flop.counter] = flop.counter_max;
     }
+    for (const auto& [i, most] : flop.allowed) high[i] = most;
+    if (flop.event_register) high.fill(1);
     // A word of the bank that the copy rewrites may be rewritten before it is read
     int bank = campaign.bank_of(flop, injection.bit);
     if (bank >= 0 && bank == campaign.copy_bank && campaign.delays_scrub(injection.cycle)) low[flop.counter] = 0;
@@ -1318,67 +1886,98 @@ int main(int argc, char** argv) {
     // A ring word hit while the loader runs may be rewritten before a frame reads it
     bool loading = injection.cycle >= campaign.load_first && injection.cycle < campaign.load_end;
     if (flop.kind == Kind::kRing && loading) low[flop.counter] = 0;
+
+    // Aimed flips: the planted error is counted by the scrub read that meets
+    // it, and a flop in use on an SEC-DED path must show a correction.
+    if (injection.planted) {
+      low[kCntSramSingle] = std::max<int64_t>(low[kCntSramSingle], 1);
+      high[kCntSramSingle] += 1;
+    }
+    if (aim && aim->expect_counter >= 0 && outcome.live)
+      low[aim->expect_counter] = std::max<int64_t>(low[aim->expect_counter], 1);
+
     std::string counter_text;
     bool counted = true;
     bool explained = true;
+    int64_t raised = 0;
     for (int i = 0; i < kCounters; i++) {
       int64_t d = outcome.delta[i];
       if (d) counter_text += " " + std::to_string(i) + ":" + (d > 0 ? "+" : "") + std::to_string(d);
-      if (flop.kind == Kind::kDatapath) continue;
+      raised += std::max<int64_t>(d, 0);
       if (flop.group == "reset synchronizers" && i <= 6 && d >= 0) continue;
       if (d < low[i]) counted = false;
       if (d > high[i] || d < 0) explained = false;
     }
+    if (flop.event_register && raised > 1) explained = false;
     if (!counted) found.push_back("upset counter (not counted)");
     if (!explained) found.push_back("upset counter (count not explained)");
     if (!outcome.config.empty()) found.push_back("register differs after an I2C transfer");
-    if (flop.counter >= 0 && outcome.delta[flop.counter] > 0) tally[flop.group].counted++;
-    if (flop.triplet >= 0) {
-      int64_t total = 0;
-      for (int i = 0; i <= 6; i++) total += std::max<int64_t>(outcome.delta[i], 0);
-      if (total > 1) tally[flop.group].shared++;
-    }
 
     // REPORT
+    Tally& t = aim ? aim_tally[aim->label] : tally[flop.group];
+    t.flips++;
+    t.spoiled += outcome.spoiled.size();
+    t.live += outcome.live;
+    t.latent += !outcome.latent.empty();
+    t.pending += !outcome.pending.empty();
+    int counter = aim && aim->expect_counter >= 0 ? aim->expect_counter : flop.counter;
+    if (counter >= 0 && outcome.delta[counter] > 0) t.counted++;
+    if (flop.triplet >= 0) {
+      int64_t sum = 0;
+      for (int i = 0; i <= 6; i++) sum += std::max<int64_t>(outcome.delta[i], 0);
+      if (sum > 1) t.shared++;
+    }
+
     char where[160];
     int64_t absolute = int64_t(campaign.start) * kSlotCycles + injection.cycle;
     snprintf(where, sizeof where, "crossing %" PRId64 " cycle %" PRId64, absolute / kSlotCycles,
              absolute % kSlotCycles);
+    std::string what = bit_name(flop, injection.bit) + " (" + (aim ? "aimed: " + aim->label : flop.group) + ")";
+    if (injection.planted) {
+      int64_t at = int64_t(campaign.start) * kSlotCycles + injection.plant_cycle;
+      char plant[200];
+      snprintf(plant, sizeof plant, " after a planted %s at crossing %" PRId64 " cycle %" PRId64,
+               bit_name(table.flops[injection.plant_flop], injection.plant_bit).c_str(), at / kSlotCycles,
+               at % kSlotCycles);
+      what += plant;
+    }
+    if (aim && !outcome.live) what += " (not in use)";
     std::string frames;
     for (const auto& [x, words] : outcome.spoiled) {
       Frame golden_frame = unpack_frame(golden_frames[x]);
       frames += " " + std::to_string(campaign.start + x) + ":" + frame_difference(golden_frame, unpack_frame(words)) + ";";
     }
-    Tally& t = tally[flop.group];
-    t.flips++;
-    t.spoiled += outcome.spoiled.size();
     for (const std::string& cause : found) causes[cause]++;
-    for (const Area& area : areas) {
-      if (!area.holds(flop.name, absolute)) continue;
-      AreaTally& a = area_tally[area.label];
-      a.flips++;
-      a.misses += !found.empty();
-      a.spoiled += outcome.spoiled.size();
+    if (!aim) {
+      for (const Area& area : areas) {
+        if (!area.holds(flop.name, absolute)) continue;
+        AreaTally& a = area_tally[area.label];
+        a.flips++;
+        a.misses += !found.empty();
+        a.spoiled += outcome.spoiled.size();
+      }
     }
     if (!found.empty()) {
       t.misses++;
       std::string list;
       for (const std::string& cause : found) list += (list.empty() ? "" : ", ") + cause;
-      std::printf("MISS [%s] %s (%s) at %s; frames%s counters%s%s%s%s%s\n", list.c_str(),
-                  bit_name(flop, injection.bit).c_str(), flop.group.c_str(), where, frames.empty() ? " none" : frames.c_str(),
-                  counter_text.empty() ? " unchanged" : counter_text.c_str(), takers.empty() ? "" : "; copy taken by",
-                  takers.c_str(), outcome.config.empty() ? "" : "; register differs ", outcome.config.c_str());
+      std::printf("MISS [%s] %s at %s; frames%s counters%s%s%s%s%s%s%s\n", list.c_str(), what.c_str(), where,
+                  frames.empty() ? " none" : frames.c_str(), counter_text.empty() ? " unchanged" : counter_text.c_str(),
+                  takers.empty() ? "" : "; copy taken by", takers.c_str(), outcome.config.empty() ? "" : "; register differs ",
+                  outcome.config.c_str(), outcome.latent.empty() ? "" : "; left wrong: ", outcome.latent.c_str());
       std::fflush(stdout);
     }
-    if (!outcome.latent.empty()) {
-      t.latent++;
-      std::printf("LATENT %s (%s) at %s: %s still differs %d crossings later\n", bit_name(flop, injection.bit).c_str(),
-                  flop.group.c_str(), where, outcome.latent.c_str(), outcome.crossings);
+    if (!outcome.pending.empty()) {
+      std::printf("PENDING %s at %s: %s %d crossings later, counters%s\n", what.c_str(), where, outcome.pending.c_str(),
+                  outcome.crossings, counter_text.empty() ? " unchanged" : counter_text.c_str());
       std::fflush(stdout);
     }
     if (std::getenv("SL_FI_VERBOSE"))
-      std::printf("FLIP %d %s at %s; frames%s counters%s; taken by%s\n", index, bit_name(flop, injection.bit).c_str(),
-                  where, frames.c_str(), counter_text.c_str(), takers.c_str());
+    {
+      std::printf("FLIP %d %s at %s; frames%s counters%s; taken by%s\n", index, what.c_str(), where, frames.c_str(),
+                  counter_text.c_str(), takers.c_str());
+      std::fflush(stdout);
+    }
   }
 
   double seconds = std::chrono::duration<double>(std::chrono::steady_clock::now() - started).count();
@@ -1387,8 +1986,14 @@ int main(int argc, char** argv) {
   for (const auto& [group, t] : tally) {
     flips += t.flips;
     misses += t.misses;
-    std::printf("STAT %s|%" PRIu64 "|%" PRIu64 "|%" PRIu64 "|%" PRIu64 "|%" PRIu64 "|%" PRIu64 "\n", group.c_str(), t.flips,
-                t.misses, t.spoiled, t.latent, t.counted, t.shared);
+    std::printf("STAT %s|%" PRIu64 "|%" PRIu64 "|%" PRIu64 "|%" PRIu64 "|%" PRIu64 "|%" PRIu64 "|%" PRIu64 "\n",
+                group.c_str(), t.flips, t.misses, t.spoiled, t.latent, t.pending, t.counted, t.shared);
+  }
+  for (const auto& [group, t] : aim_tally) {
+    flips += t.flips;
+    misses += t.misses;
+    std::printf("AIMSTAT %s|%" PRIu64 "|%" PRIu64 "|%" PRIu64 "|%" PRIu64 "|%" PRIu64 "|%" PRIu64 "|%" PRIu64 "\n",
+                group.c_str(), t.flips, t.live, t.misses, t.spoiled, t.latent, t.pending, t.counted);
   }
   for (const auto& [cause, count] : causes) std::printf("CAUSE %s|%" PRIu64 "\n", cause.c_str(), count);
   for (const Area& area : areas) {

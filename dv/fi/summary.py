@@ -39,9 +39,10 @@ def main():
     runs = [arg.split(":", 2) for arg in sys.argv[2:]]
 
     stats = {}
+    aimed = {}
     areas = {}
     misses = []
-    latent = 0
+    pending = []
     problems = []
     flips = 0
     classes = []
@@ -65,23 +66,38 @@ def main():
                 group, *numbers = line[5:].split("|")
                 add(stats, group, numbers)
                 add(stats, f"{group} ({stimulus})", numbers)
+            elif line.startswith("AIMSTAT "):
+                group, *numbers = line[8:].split("|")
+                add(aimed, f"{group} ({stimulus})", numbers)
             elif line.startswith("AREA "):
                 label, *numbers = line[5:].split("|")
                 add(areas, label, numbers)
             elif line.startswith("MISS "):
                 misses.append(f"{stimulus}: {line}")
-            elif line.startswith("LATENT "):
-                latent += 1
+            elif line.startswith("PENDING "):
+                pending.append(f"{stimulus}: {line}")
 
     print("Flop classes (bits):")
     for line in classes:
         print("  " + line)
     print(f"  {excluded} variables excluded, listed in the log")
 
-    print(f"{'group':40} {'flips':>7} {'misses':>7} {'frames':>7} {'latent':>7} {'counted':>8} {'shared':>7}")
+    # latent: state left wrong at the end of the watch (a miss); pending: left
+    # with a repair under way that a counter reports (not a miss)
+    head = ["flips", "misses", "frames", "latent", "pending", "counted", "shared"]
+    print(f"{'group':40} " + " ".join(f"{h:>7}" for h in head))
     for group in sorted(stats):
-        f, m, frames, lat, counted, shared = stats[group]
-        print(f"{group:40} {f:7} {m:7} {frames:7} {lat:7} {counted:8} {shared:7}")
+        print(f"{group:40} " + " ".join(f"{v:7}" for v in stats[group]))
+
+    if aimed:
+        # live: flips that found the flop in use in the flipped cycle
+        head = ["flips", "live", "misses", "frames", "latent", "pending", "counted"]
+        print("Aimed flips:")
+        print(f"  {'group':70} " + " ".join(f"{h:>7}" for h in head))
+        for group in sorted(aimed):
+            print(f"  {group:70} " + " ".join(f"{v:7}" for v in aimed[group]))
+            if aimed[group][0] >= 3 and aimed[group][1] == 0:
+                problems.append(f"aimed group {group}: no flip found its flop in use")
 
     if areas:
         print("Targets:")
@@ -93,14 +109,20 @@ def main():
     causes = {}
     for line in misses:
         for cause in re.search(r"MISS \[([^\]]*)\]", line).group(1).split(", "):
-            causes.setdefault(cause, []).append(line)
+            causes[cause] = causes.get(cause, 0) + 1
     print("Misses by cause:")
     for cause in sorted(causes):
-        print(f"  {cause}: {len(causes[cause])}, for example")
-        print(f"    {causes[cause][0]}")
+        print(f"  {cause}: {causes[cause]}")
     if not causes:
         print("  none")
-    print(f"{latent} flips left state that differed at the end of the watch")
+    print("Misses:")
+    for line in misses:
+        print("  " + line)
+    if not misses:
+        print("  none")
+    print(f"{len(pending)} flips left a reported repair under way at the end of the watch")
+    for line in pending:
+        print("  " + line)
 
     for problem in problems:
         print("ERROR " + problem)
