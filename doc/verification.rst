@@ -176,6 +176,12 @@ known failure and does not fail the target.
      - counter 11 read as zero after a reset with no traffic, later and
        after a commit, and counters 7 to 11 read as zero after a reset in
        mid-traffic, before and after a new commit
+   * - ``late_marker``
+     - ``bx_marker`` first seen about 78,000 cycles after ``rst_n`` rises,
+       with the shadow writes, a COMMIT and a read of STATUS (pending, in
+       its check, ``INIT_DONE`` low) before it, ORBIT_START codes before and
+       after the check must have ended, ``x_w`` and ``x_0 = x_w + 24``
+       through the frames, and counters 7 to 14 after the commit
 
 The model predicts SRAM upsets from the specification's scrubber and
 counting rules, and the scoreboard compares every run with that one model.

@@ -688,7 +688,9 @@ void Model::sram_counts() {
   for (const UpsetLife& life : lives_) {
     if (life.kind == 1) use_port(life.since, cycle_of(life.flip + kScrubBound), 3, false);
   }
-  use_port(scrub_start_[1] + 7, scrub_start_[1] + 7, kBankWords, false);  // repairs of power-up ring words
+  // Repairs of power-up ring words, which wait for running MAC slots too
+  const int64_t powerup_repair = std::max(scrub_start_[1] + 7, cycle_of(1) + 4);
+  use_port(powerup_repair, powerup_repair, kBankWords, false);
 
   // Repair reads, from the bank of the slot they are delivered into
   for (const auto& entry : repair_grants_) {
@@ -790,9 +792,18 @@ void Model::commit_request(const RegWrite& write, int x) {
   int64_t check_lo = std::max({cycle_of(write.lo), scrub_start_[0], cycle_of(init_done_) + 5});
   int64_t check_hi = std::max({cycle_of(write.hi) + kSlotCycles - 1, scrub_start_[1], cycle_of(init_done_) + 7}) + 4;
   auto repair = repair_grants_.lower_bound(check_lo);
+  int repairs = 0;
   while (repair != repair_grants_.end() && repair->first <= check_hi + reads) {
     check_hi++;
+    repairs++;
     ++repair;
+  }
+  // A held check starts within two cycles of INIT_DONE rising and reads one
+  // word per cycle, 258 cycles at most, and each repair while pending can add
+  // a crossing
+  if (write.hi < init_done_) {
+    rec.armed_lo = crossing_at(cycle_of(init_done_) + 5 + reads) + 1;
+    rec.armed_hi = crossing_at(cycle_of(init_done_) + 5 + 2 + 258 + int64_t(repairs) * kSlotCycles) + 1;
   }
   for (int w = 0; w < reads; w++) read_upset(shadow * 256 + w, check_lo + w, check_hi + w);
   use_port(check_lo, check_hi, reads);
@@ -928,7 +939,7 @@ void Model::prepare() {
   std::map<int, std::vector<const RegWrite*>> writes;
   for (const RegWrite& write : stim_.writes) writes[std::max(0, write.at)].push_back(&write);
   std::map<int, std::vector<const BackdoorWrite*>> backdoor;
-  for (const BackdoorWrite& write : stim_.backdoor) backdoor[write.crossing].push_back(&write);
+  for (const BackdoorWrite& write : stim_.backdoor) backdoor[std::max(0, write.crossing)].push_back(&write);
   std::map<int, std::vector<const SramFlip*>> sram_flips;
   for (const SramFlip& flip : stim_.sram_flips) sram_flips[flip.crossing].push_back(&flip);
   for (int x : stim_.phase_errors) counter_event(kCntPhase, x);
@@ -945,10 +956,11 @@ void Model::prepare() {
   // slot is read again in cycle 4 + m of the next slot's crossing.
   scrub_start_[0] = stim_.release_cycle + 2 + kInitCycles;
   scrub_start_[1] = stim_.release_cycle + 3 + kInitCycles;
-  // INIT_DONE rises in cycle 5 of the 26th crossing whose cycle 4 follows the
-  // last initialization write, and window accesses, the commit check and the
-  // repair count wait for it
-  init_done_ = crossing_at(scrub_start_[1] - 1 - 4) + 1 + 25;
+  // INIT_DONE rises in cycle 5 of the 26th running crossing whose cycle 4
+  // follows the last initialization write, and window accesses, the commit
+  // check and the repair count wait for it. Crossings before the first slot do
+  // not run, so an initialization that ends before it gives crossing 25.
+  init_done_ = std::max(0, crossing_at(scrub_start_[1] - 1 - 4) + 1) + 25;
   end_cycle_ = cycle_of(total);
   for (const RingFlip& flip : stim_.flips) {
     int slot = flip.mac_cycle < 4 ? flip.read_crossing + 1 : flip.read_crossing + 2;
@@ -1027,13 +1039,14 @@ void Model::prepare() {
     drop_scrubbed(x);
     if (backdoor.count(x)) {
       // The initialization writes every SRAM word with a zero codeword
-      if (cycle_of(x) + 3 < scrub_start_[1])
-        note("backdoor write at crossing " + std::to_string(x) + " before the SRAM initialization ends");
       for (const BackdoorWrite* write : backdoor[x]) {
+        if (cycle_of(write->crossing) + 3 < scrub_start_[1])
+          note("backdoor write at crossing " + std::to_string(write->crossing) +
+               " before the SRAM initialization ends");
         if (pending_state(x, x) != 0 && rec && rec->window >= 0) note("backdoor write during a commit copy");
         for (const auto& word : write->words) {
           bank_[write->bank][word.first] = word.second;
-          clear_upset(write->bank * 256 + word.first, cycle_of(x) + 2, cycle_of(x) + 2);
+          clear_upset(write->bank * 256 + word.first, cycle_of(write->crossing) + 2, cycle_of(write->crossing) + 2);
         }
       }
     }
@@ -1075,6 +1088,11 @@ void Model::prepare() {
     for (const CommitRecord& rec : commits_) {
       if (rec.first >= 0 && x >= rec.first) c.loaded = true;
       if (rec.failed >= 0 && x >= rec.failed) c.loaded = false;
+      // The 253 check reads cannot all be done before armed_lo
+      if (!rec.refused && state == 1 && x > rec.landed_hi && x < rec.armed_lo) {
+        c.commit_state = 1;
+        c.commit_known = true;
+      }
       if (!rec.refused && x >= rec.armed_hi && (rec.window < 0 || x < rec.window) && x > rec.landed_hi) {
         c.commit_state = 2;
         c.commit_known = true;
@@ -1575,10 +1593,7 @@ void Model::counter_range(int counter, int a, int b, uint32_t* lo, uint32_t* hi)
 Expected Model::predict_byte(uint16_t addr, int x) const {
   Expected e;
   const Crossing& c = timebase_[std::max(0, std::min(x, timebase_size() - 1))];
-  if (x < 0) {
-    e.mask = 0;
-    return e;
-  }
+  if (x < 0) return predict_before_slot(addr, x);
   auto lane_view = [&](int l) -> const LaneView* {
     int index = x - views_first_;
     if (index < 0 || index >= static_cast<int>(views_.size())) return nullptr;
@@ -1608,7 +1623,7 @@ Expected Model::predict_byte(uint16_t addr, int x) const {
       if (rec.failed >= 0 && x >= rec.window - 1) e.mask &= static_cast<uint8_t>(~0x08);
       if (rec.failed >= 0 && x >= rec.failed - 1 && x <= rec.failed + 3) e.mask &= static_cast<uint8_t>(~0x02);
     }
-    if (x <= init_done_) e.mask &= static_cast<uint8_t>(~0x20);
+    if (x == init_done_) e.mask &= static_cast<uint8_t>(~0x20);
   } else if (addr == 0x04) {
     e.value = static_cast<uint8_t>(c.commit_state);
     e.mask = c.commit_known ? 0x07 : 0x00;
@@ -1662,6 +1677,30 @@ Expected Model::predict_byte(uint16_t addr, int x) const {
         e.mask = entry.second;
       }
     }
+  }
+  return e;
+}
+
+// Before the first slot no set is loaded, INIT_DONE is low and a commit
+// taken by then waits in its check. Shadow writes of that time are applied
+// at crossing 0, so only registers 0x00 to 0x05 are predicted.
+Expected Model::predict_before_slot(uint16_t addr, int x) const {
+  Expected e;
+  int state = pending_state(x, x);
+  switch (addr) {
+    case 0x00: e.value = 0x53; break;
+    case 0x01: e.value = 0x01; break;
+    case 0x02: break;
+    case 0x03:
+      e.value = state == 1 ? 0x01 : 0x00;
+      e.mask = state < 0 ? 0xFA : 0xFB;
+      break;
+    case 0x04:
+      e.value = state == 1 ? 1 : 0;
+      e.mask = state < 0 ? 0x00 : 0x07;
+      break;
+    case 0x05: e = error_at(x); break;
+    default: e.mask = 0; break;
   }
   return e;
 }

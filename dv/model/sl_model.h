@@ -303,6 +303,7 @@ class Model {
   const std::vector<std::string>& problems() const { return problems_; }
   const std::vector<Weights>& weight_sets() const { return sets_; }
   const std::vector<FrameConfig>& frame_configs() const { return configs_; }
+  int init_done() const { return init_done_; }  // crossing in which STATUS.INIT_DONE rises
   bool lane_locked(int link) const { return lanes_[link].locked; }
 
   // Write-back of the single SRAM error made by a flip in the given crossing:
@@ -432,6 +433,7 @@ class Model {
   Expected error_at(int x) const;
   void counter_range(int counter, int a, int b, uint32_t* lo, uint32_t* hi) const;
   Expected predict_byte(uint16_t addr, int x) const;
+  Expected predict_before_slot(uint16_t addr, int x) const;
   void note(const std::string& text) { problems_.push_back(text); }
 
   Stimulus stim_;

@@ -156,7 +156,16 @@ int Segment::abandon(int crossing, uint16_t addr, std::vector<uint8_t> data, int
 
 int Segment::op_done(int op) const { return crossing_of(i2c.ops()[op].end) + 1; }
 
+// The release falls on the marker phase, so the first marker at or after
+// marker_start is a whole number of crossings after it. A marker in the
+// release cycle is still in reset and is not counted.
+int Segment::first_slot() const {
+  int wait = (std::max(marker_start, 1) + kSlotCycles - 1) / kSlotCycles;
+  return (wait + 1) * kSlotCycles;
+}
+
 void Segment::finalize() {
+  stim.release_cycle = -first_slot();
   stim.phase_errors.clear();
   for (const MarkerGlitch& glitch : marker_glitches) stim.phase_errors.push_back(glitch.crossing);
   stim.writes.clear();
@@ -386,7 +395,9 @@ bool Harness::run_segment(size_t index) {
   const int64_t reset_start = cycle_;
   int64_t release = cycle_ + seg.reset_low;
   while (release % kSlotCycles != marker_phase) release++;
-  const int64_t c0 = release + 2 * kSlotCycles;
+  const int64_t c0 = release + seg.first_slot();
+  const int64_t first_marker = seg.marker_start > 0 ? c0 - kSlotCycles : INT64_MIN;
+  const int64_t assert_from = std::min(c0, release + 2 * kSlotCycles) + assert_delay_;
   const int crossings = seg.stim.crossings;
   const int64_t end = c0 + int64_t(crossings) * kSlotCycles + (index + 1 < segments_.size() ? seg.end_cycle : 1);
 
@@ -714,11 +725,12 @@ bool Harness::run_segment(size_t index) {
     }
 
     // INPUTS FOR THIS CYCLE
-    // Assertions are held off until the first slot starts.
-    context_->assertOn(cycle_ >= c0 + assert_delay_);
+    // Assertions are held off for as long after the release as the first slot
+    // takes with a marker from power-up, also when the marker starts late.
+    context_->assertOn(cycle_ >= assert_from);
     top_->rst_n = !in_reset;
     top_->i2c_addr = seg.i2c.device() & 7;
-    bool marker = ((cycle_ % kSlotCycles) == marker_phase) || glitches.count(cycle_);
+    bool marker = ((cycle_ % kSlotCycles) == marker_phase && cycle_ >= first_marker) || glitches.count(cycle_);
     top_->bx_marker = marker;
 
     // Fast command

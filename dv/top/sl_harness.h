@@ -118,6 +118,7 @@ struct Segment {
   std::vector<MarkerGlitch> marker_glitches;
   int free_write_op = -1;     // model variants cover the landing of this op's data bytes
   int reset_low = 40;         // cycles of rst_n low before the segment
+  int marker_start = 0;       // cycles from the rise of rst_n to the first bx_marker, 0 for a marker throughout
   int end_cycle = 0;          // cycle of the last crossing in which rst_n falls for the next segment
   bool first_cycle_access = false;  // strobe on every link and an ORBIT_START code in the release cycle
   std::string dump;           // file for latent codes and accumulators, empty for none
@@ -131,6 +132,7 @@ struct Segment {
   int probe(int crossing, uint8_t device);
   int abandon(int crossing, uint16_t addr, std::vector<uint8_t> data, int bits);
   int op_done(int op) const;  // latest landing crossing of the op
+  int first_slot() const;     // cycles from the rise of rst_n to cycle 0 of the first slot
   Model preview() const;
   void finalize();
 };

@@ -787,6 +787,78 @@ std::vector<Segment> test_early_orbit_start(uint64_t seed) {
   return {seg};
 }
 
+// A COMMIT held through a late bx_marker. The shadow writes, the COMMIT and a
+// read of STATUS, COMMIT_STATE and ERROR all fall between the release and the
+// first marker, so the read finds the commit pending in its check with
+// INIT_DONE low. The SRAM initialization ends long before the first slot, so
+// INIT_DONE rises in crossing 25. ORBIT_START codes in crossing 3 and just
+// before the check can have ended start no window. One more, as soon as the
+// check must have ended, starts the window in the next crossing. The power-up
+// ring words are replaced before INIT_DONE, so no repair takes a loader cycle
+// and x_0 is x_w + 24. Seed 1 commits the zero words of the initialization,
+// the other seeds a set written by backdoor before the COMMIT.
+std::vector<Segment> test_late_marker(uint64_t seed) {
+  Setup setup = random_setup(seed, 16, 8, 64);
+  const bool zero_set = seed % 3 == 1;
+  if (zero_set) setup.weights = Weights{};
+
+  // Transfers from the release, and the first marker after them
+  int held = -1;
+  auto plan = [&](int marker_start) {
+    Segment seg;
+    seg.marker_start = marker_start;
+    seg.stim.links = mixed_links(seed + 2, 5);
+    seg.stim.data = showers(seed + 3);
+    const int release = -seg.first_slot() / kSlotCycles;
+    if (!zero_set) backdoor_weights(seg, release + 60, 1, setup.weights);  // after the SRAM initialization
+    setup.start = release + 1;
+    write_orbit_scales(seg, setup);
+    seg.write(release + 1, 0x0002, {0x01});
+    held = seg.read(release + 1, 0x0003, 3);
+    return seg;
+  };
+  Segment trial = plan(kSlotCycles);
+  const int span = trial.op_done(held) + trial.first_slot() / kSlotCycles;
+  Segment seg = plan((span + 10) * kSlotCycles);
+
+  Model preview = seg.preview();
+  if (!preview.problems().empty() || preview.commits().size() != 1) return unbuilt("the COMMIT is not taken");
+  CommitRecord rec = preview.commits()[0];
+  if (std::getenv("SL_DEBUG"))
+    printf("first slot %d cycles after the release, commit landed %d..%d, held read %d..%d, INIT_DONE %d, "
+           "armed %d..%d\n",
+           seg.first_slot(), rec.landed_lo, rec.landed_hi, op_lo(seg, held), read_hi(seg, held), preview.init_done(),
+           rec.armed_lo, rec.armed_hi);
+  if (rec.landed_hi >= 0 || op_lo(seg, held) <= rec.landed_hi || read_hi(seg, held) >= 0)
+    return unbuilt("the COMMIT and the read of STATUS do not fall before the first slot");
+  if (preview.init_done() != 25) return unbuilt("the model does not raise INIT_DONE in crossing 25");
+
+  // ORBIT_START codes while held, in the crossing two before the earliest
+  // one that can begin armed, and in the crossing before the latest one
+  seg.set_fcmd(3, kFcmdOrbitStart);
+  if (rec.armed_hi - rec.armed_lo < 1) return unbuilt("no room between the held and the armed ORBIT_START");
+  seg.set_fcmd(rec.armed_lo - 2, kFcmdOrbitStart);
+  const int k = rec.armed_hi - 1;
+  seg.set_fcmd(k, kFcmdOrbitStart);
+  preview = seg.preview();
+  if (!preview.problems().empty() || preview.commits().size() != 1)
+    return unbuilt("the commit changes with the ORBIT_START codes");
+  rec = preview.commits()[0];
+  if (std::getenv("SL_DEBUG"))
+    printf("k %d, window %d boundary %d first %d pending end %d..%d\n", k, rec.window, rec.boundary, rec.first,
+           rec.pending_end_lo, rec.pending_end_hi);
+  if (rec.window != k + 1 || rec.boundary != k + 1 || rec.first != rec.window + 24)
+    return unbuilt("the model does not give x_w = k + 1 and x_0 = x_w + 24");
+
+  // The end of the commit, then counters 7 to 14
+  int op = queue_from(seg, seg.op_done(held), rec.pending_end_hi + 2,
+                      [](Segment& s, int start) { return s.read(start, 0x0003, 3); });
+  if (op < 0) return unbuilt("no placement found for the read after the commit");
+  op = seg.read(seg.op_done(op), 0x030E, 16);
+  seg.stim.crossings = std::max(seg.op_done(op), rec.first + 2 * setup.orbit_len + 30) + 10;
+  return {seg};
+}
+
 // Use case 3 support: a case directory holds the network and the crossings
 bool load_case(const std::string& dir, Setup& setup, std::vector<std::array<uint8_t, kChannels>>& crossings,
                std::string* error) {
@@ -1041,6 +1113,7 @@ int main(int argc, char** argv) {
       {"counter11_reset", test_counter11_reset},
       {"counter11_restart", test_counter11_restart},
       {"early_orbit_start", test_early_orbit_start},
+      {"late_marker", test_late_marker},
   };
   for (const auto& test : stress_tests()) tests.insert(test);
   if (argc < 2) {

@@ -8,7 +8,7 @@ TOP_CASES := $(sort $(notdir $(patsubst %/,%,$(dir $(wildcard dv/tests/cases/*/n
 TOP_TESTS ?= uc4_full uc1_l8_a3 uc1_l16 model_self fast_commands inputs lock_loss orbit_min orbit_3564 orbit_4081 \
 	reset_rst_n reset_link reset_counter uc4 ring_commit ring_swap sram_scrub commit_sram load_fail reset_commit \
 	stress_commit stress_links stress_fcmd stress_regs \
-	$(addprefix case:,$(TOP_CASES)) early_orbit_start counter11_restart counter11_reset
+	$(addprefix case:,$(TOP_CASES)) early_orbit_start counter11_restart counter11_reset late_marker
 # model_self draws nothing, so it runs on the first seed only.
 TOP_RUNS := $(foreach t,$(TOP_TESTS),$(if $(filter model_self,$(t)),$(t)@$(TOP_SEED),$(addprefix $(t)@,$(TOP_SEEDS))))
 # Runs on a seed of their own. Seed 7 gives smoke power-up values that only a
