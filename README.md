@@ -145,30 +145,25 @@ rumur, OpenROAD-flow-scripts for synthesis and layout, Icarus Verilog for the
 gate-level start from X, and Python 3 with NumPy, onnx and
 onnxruntime (installed by `.ci/run`).
 
-## Release 1.0 of Shoreline-AE
+## State of Shoreline-AE
 
 Of the seven units, `sl_timing`, `sl_weight_store`, `sl_frame_builder` and
-`sl_unpack_norm` have passed `make pnr`, the store on its RTL before the
-repair-bank fix. `sl_link_align`, `sl_mac_array` and `sl_slow_ctrl` have
-not. `sl_timing` was laid out again on the RTL with the shared slot-phase
-primitive.
+`sl_unpack_norm` have passed `make pnr`, the first two on the current RTL.
+`sl_link_align`, `sl_mac_array` and `sl_slow_ctrl` have not.
 
-Release 1.0 has every feature listed above, and no known data corruption or
-hang. For it we ran, on this machine:
+The current RTL has every feature listed above, and no known data
+corruption or hang. For it we ran, on this machine:
 
-- a full `.ci/run` on a clean clone with an empty HOME, twice (passed in
-  50.3 minutes with layouts running at the lowest priority, and in 25.7
-  minutes on an otherwise idle machine), which covers every item of
-  `make ci` on the released RTL,
-- `fi-full` on the released RTL (20,000 flips, no miss),
-- `make pnr` unit by unit, with the outcome per unit in the table below,
-- `gl-xstart`, `gl-top` and `gl-upset` on a netlist synthesized before the
-  last RTL changes of the release (the reset release mask, the
-  configuration-sized ports and the repair-bank fix).
+- a full `.ci/run` on a clean clone with an empty HOME, which covers every
+  item of `make ci`,
+- `fi-full` (20,000 uniform and 3,000 aimed flips, no miss),
+- `make pnr` of `sl_weight_store` and `sl_timing`, with the outcome per unit
+  in the table below.
 
-Not run for it: the weight-set proof to a result (it was then undecided),
-`gl-top` and `gl-upset` on a netlist of the released RTL, and `make synth`
-of the released RTL. The known issues below give the open points.
+Not run on the current RTL: `make synth`, the gate-level runs (`gl-xstart`,
+`gl-top` and `gl-upset` last ran on a netlist synthesized before release
+1.0's last RTL changes) and the layouts of the three units above. The known
+issues below give the open points.
 
 ## Measured results
 
@@ -194,15 +189,15 @@ each one is named with it.
 | Netlist from X in Icarus | `out_strobe`, `sda_oe` and the status bits known in all 660 cycles of the first 60 crossings, 168 of them after the SRAM initialization | every control output known | `gl-xstart` |
 | Harness test on the netlist | `smoke` passes, weights committed and every frame equal to the model's, in 377 s | pass | `gl-top` |
 | Single flips into the netlist's triplicated copies | 300 flips into all 45 triplicated registers (260 flops), no frame slipped or wrong | no miss, at least 300 flips | `gl-upset` |
-| Layout of `sl_timing` (full size) | 6,640 of 6,640 nets routed, 0 DRC, setup +792.8 ps (WC) and +994.0 ps (BC), hold +26.3 ps (WC) and +19.3 ps (BC), 857.7 µm², 6,627 cells, in 11 min on 8 threads | routed, clean, no negative slack | `pnr-sl_timing` |
-| Layout of `sl_weight_store` (full size, with its fakeram macros) | 5,724 of 5,724 nets routed, 0 DRC, setup +470.6 ps (WC) and +1,355.4 ps (BC), hold +23.4 ps (WC) and +10.9 ps (BC), 2,384.1 µm², 5,532 cells | routed, clean, no negative slack | `pnr-sl_weight_store` |
+| Layout of `sl_timing` (full size) | 6,640 of 6,640 nets routed, 0 DRC, setup +792.8 ps (WC) and +994.0 ps (BC), hold +26.3 ps (WC) and +19.3 ps (BC), 857.7 µm², 6,627 cells, in 13 min on 8 threads | routed, clean, no negative slack | `pnr-sl_timing` |
+| Layout of `sl_weight_store` (full size, with its fakeram macros) | 6,099 of 6,099 nets routed, 0 DRC, setup +332.0 ps (WC) and +1,319.8 ps (BC), hold +27.2 ps (WC) and +12.6 ps (BC), 2,421.7 µm², 5,908 cells, in 14 min on 8 threads | routed, clean, no negative slack | `pnr-sl_weight_store` |
 | Layout of `sl_frame_builder` (full size) | 40,100 of 40,100 nets routed, 0 DRC, setup +618.5 ps (WC) and +1,225.0 ps (BC), hold +42.7 ps (WC) and +32.7 ps (BC), 5,597.9 µm², 39,537 cells, in 2 h 23 min on 8 threads | routed, clean, no negative slack | `pnr-sl_frame_builder` |
 | Layout of `sl_unpack_norm` (full size) | 22,216 of 22,216 nets routed, 0 DRC, setup +1,055.1 ps (WC) and +1,608.9 ps (BC), hold +21.7 ps (WC) and +28.1 ps (BC), 2,884.1 µm², 21,887 cells, in 1 h 36 min on 8 threads | routed, clean, no negative slack | `pnr-sl_unpack_norm` |
 | Layouts of `sl_link_align`, `sl_mac_array` and `sl_slow_ctrl` | not finished: each passed CTS and global routing with WC setup slack from +725 to +1,045 ps, then stopped in detailed routing | routed, clean, no negative slack | `pnr-<unit>` (missed, see known issues) |
 | Formal proofs | triplicated register and output strobe; weight store: one port grant per cycle, a ring repair granted in its own MAC cycle of the next slot from the bank of that slot, a scrub write-back never on an address written after its read (all unbounded, `abc pdr`); a taken commit ends within `N + 142` crossings (4-step induction) | pass | `formal` |
 | Weight sets never mixed in a frame | proved unbounded at full size with ring repairs in any cycle (4-step induction), and the same property holds as `a_set_words` in every top-level run | proved | `formal-commit_sets` |
-| Fault injection, 20,000 single-flop flips over two stimuli | no miss on the RTL of release 1.0: no latency slip, no frame changed by triplicated or ECC state, no ring or datapath flip spoiling more than one frame, every spoiled ring frame flagged. On the current RTL (commit 8698594) one miss: a datapath flip of `u_mac.bank_q` spoiled two frames | no miss | `fi-full` (missed, see known issues) |
-| Fault injection, CI share | 4,000 flips over two stimuli, 1,000 flips around the power-up release and 1,000 around eleven resets in mid-run, one in every slot cycle, no miss | no miss | `fi-ci` |
+| Fault injection, 20,000 single-flop flips over two stimuli and 3,000 aimed at the selects and read registers of protected words | no miss on the current RTL (commit 0a3590e): no latency slip, no frame changed by triplicated or ECC state, no ring or datapath flip spoiling more than one frame, every spoiled ring frame flagged, and no SRAM or ring word left wrong other than a pending, counted repair | no miss | `fi-full` |
+| Fault injection, CI share | 4,000 flips over two stimuli and 600 aimed, 1,000 flips around the power-up release and 1,000 around eleven resets in mid-run, one in every slot cycle, no miss | no miss | `fi-ci` |
 | RTL line and branch coverage | 99.4% of lines, 96.2% of branches, all 20 cover points hit | 90%, every cover point | `coverage` |
 | Planted test bugs | 23 of 30 killed by their tests, 6 proved equivalent, 1 waived with its reason | 30, at most two waived | `mutants` |
 | CI run time | 26.5 minutes for both blocks with the `pxmutants` lane (its longest part, 26.3 minutes) on a clean clone with an empty HOME on an otherwise idle machine, and 26.0 minutes in an earlier run with a synthesis beside part of it | under 30 minutes | `.ci/run` |
@@ -321,11 +316,12 @@ by reasoning, or a part not yet built.
   Scales of 9 and 10 reach 98.23% and 100% only by clamping a feature on
   11.7% and 37.5% of the crossings. The other four cases reach 99.10%
   (`narrow_core`) to 100%.
-- Place and route is signed off for `sl_timing` (current RTL),
-  `sl_frame_builder` and `sl_unpack_norm` (RTL of the previous release,
-  which is unchanged in both units) and `sl_weight_store` (RTL before the
-  repair-bank fix, which adds one triplicated flop and a bank select on the
-  repair address, so the store must be laid out again). `sl_frame_builder`
+- Place and route is signed off for `sl_timing` and `sl_weight_store`
+  (current RTL), and `sl_frame_builder` and `sl_unpack_norm` (RTL of the
+  previous release, which is unchanged in both units). The store's three
+  macros are placed from `syn/pnr/sl_weight_store_macros.tcl`, because on
+  the current RTL the automatic placer put the check-bit macro where its
+  power grid found no straps and the run stopped at PDN-0233. `sl_frame_builder`
   and `sl_unpack_norm` passed on their third attempts, each run alone with
   all eight threads, where detailed routing converged to 0 violations in
   seven passes (from 8,629 and 6,165, at a peak of 13.6 GB and 9.0 GB). The
@@ -352,18 +348,6 @@ by reasoning, or a part not yet built.
     would not have ended before CI. It must be laid out on the current RTL.
   The five input-pin hold violations of synthesis sit in `sl_link_align` and
   `sl_slow_ctrl`, so they are not yet shown closed by layout.
-- `fi-full` on the current RTL (commit 8698594, seed 1, 20,000 flips) gave
-  one miss. A flip of `sl_top.u_mac.bank_q` at crossing 10083 cycle 2 spoiled
-  the latent codes and CRC of frames 10087 and 10088, with no counter
-  raised. The flop is a single registered copy of the crossing parity that
-  selects the activation buffer's write bank and read bank, so for one cycle
-  a convolution result is written into, and a dense step reads from, the
-  wrong bank, which spoils the frame written and the frame read. The MAC
-  RTL is the same as in release 1.0, whose `fi-full` draws did not reach
-  this flop in that cycle (the flop list, and so the draw, changed with the
-  three I2C pin chains). The fix is a bank select that one flip cannot
-  defeat (triplicated, or taken from the voted crossing state at each point
-  of use). It is not made yet.
 - The two commit proofs rest on about 120 invariants in their harnesses
   (21 of them shared through the common environment) that read RTL internals
   by path, and the commit-bound proof assumes no ring repair. The proof
@@ -390,10 +374,10 @@ by reasoning, or a part not yet built.
   name. Verilator 5.052 also needs a `sed` on the generated save and restore
   code to build the `--savable` fault-injection model with the class
   (`dv/fi/fi.mk`).
-- A COMMIT before the SRAM initialization ends and a window access during a
-  load cannot be reached through I2C at legal speeds, so their specified
-  behaviour (the commit is held, the access waits) is tested in
-  `unit-timing` and `unit-store` only.
+- A window access during a load cannot be reached through I2C at legal
+  speeds, so its specified behaviour (the access waits) is tested in
+  `unit-store` only. A COMMIT before `INIT_DONE` can be reached only with
+  `bx_marker` starting late, which `late_marker` does at the top level.
 - The model cannot know the scrubber's phase, which moves with every check
   and window access, so it checks each scrub read only to within one sweep.
   A counter read also accepts any capture crossing of its I2C transfer, so a
@@ -405,6 +389,18 @@ by reasoning, or a part not yet built.
   minutes on an idle machine, and its longest part, the PX planted test
   bugs, took 26.3 minutes on its own lane. An earlier run with other builds beside it took
   34.2 minutes, before that lane was added.
+- The alignment unit compares every lane's buffer entry with one expected
+  stamp register (`u_align.rd_stamp_q`). A flip of it in the check cycle
+  rejects all 12 lanes of one frame, which reads as zero with `LANE_ERR`
+  and adds one stamp mismatch. That is within the datapath rule of one
+  frame, but taking the stamp straight from the voted read sequence would
+  avoid it. Not changed.
+- The repair request's group (`u_store.repair_group_q`) and the window
+  response (`u_store.rsp_q`) are single copies. A flip of the group during a
+  pending repair, which needs an earlier ring upset, sends a correct word to
+  another group, so the failing group stays flagged for one more slot. A
+  flip of the response can give software one wrong window read. Neither is
+  aimed at by the fault injection.
 
 ### Shoreline-PX
 
