@@ -73,6 +73,8 @@ def main():
     parser.add_argument("--jobs", type=int, default=4)
     parser.add_argument("--survivors", type=pathlib.Path, help="hand unwaived survivors on to prove.py")
     parser.add_argument("--make-vars", nargs="*", default=[], help="variables for the make of every row")
+    parser.add_argument("--test-vars", nargs="*", default=[], metavar="TEST:VAR=VALUE",
+                        help="variables for the make of the rows of one test, after --make-vars")
     parser.add_argument("--baseline", action="store_true", help="first run every named test unchanged")
     args = parser.parse_args()
 
@@ -99,10 +101,16 @@ def main():
         baselines = [(f"baseline-{test}", "", "", "", "", "", "", test)
                      for test in sorted(uses, key=lambda test: -uses[test]) if test.strip()]
 
+    test_vars = {}
+    for entry in args.test_vars:
+        test, setting = entry.split(":", 1)
+        test_vars.setdefault(test, []).append(setting)
+
     def evaluate(row):
         if not row[7].strip():
             return row[0], "no-test"
-        return row[0], run_row(row, root, args.work, args.timeout, args.make_vars)
+        make_vars = [*args.make_vars, *test_vars.get(row[7].split()[0], [])]
+        return row[0], run_row(row, root, args.work, args.timeout, make_vars)
 
     results = []
     failed_baselines = []

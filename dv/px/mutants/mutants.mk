@@ -21,8 +21,11 @@ PX_MUTANT_SEED := shoreline-px
 PX_MUTANT_JOBS ?= 2
 PX_MUTANT_WORK := $(BUILD)/px/mutants
 # Every copy builds its testbench once and runs it for a few seconds, so the
-# C++ is compiled without optimization to save most of the compile time.
+# C++ is compiled without optimization to save most of the compile time. The
+# slow-control testbench runs 16 ms of I2C traffic instead, which takes about
+# 270 s without optimization and 60 s with -O1 on the evaluation code.
 PX_MUTANT_MAKE_VARS := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
+PX_MUTANT_TEST_VARS := px-unit-slow:OPT_FAST=-O1
 # The proofs cut the memory macros, so none holds a macro array.
 PX_MUTANT_MACROS := fakeram7_256x32 fakeram_256x128 fakeram7_64x256
 
@@ -50,7 +53,7 @@ px-mutants:
 	@rm -f $(PX_MUTANT_WORK)/survivors.txt
 	python3 dv/mutants/run.py --table dv/px/mutants/mutants.tsv --work $(PX_MUTANT_WORK) \
 		--jobs $(PX_MUTANT_JOBS) --survivors $(PX_MUTANT_WORK)/survivors.txt --baseline \
-		--make-vars $(PX_MUTANT_MAKE_VARS)
+		--make-vars $(PX_MUTANT_MAKE_VARS) --test-vars $(PX_MUTANT_TEST_VARS)
 	python3 dv/mutants/prove.py --table dv/px/mutants/mutants.tsv --work $(PX_MUTANT_WORK)/eqy \
 		--common $(PX_F) $(PX_SIM_F) --survivors $(PX_MUTANT_WORK)/survivors.txt \
 		--jobs $(PX_MUTANT_JOBS) --slang-flags=-Wno-error=index-oob --cut $(PX_MUTANT_MACROS)
