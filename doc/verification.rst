@@ -708,15 +708,17 @@ hand, because ``make synth`` is not part of CI. Verilator spends most of
 the build in one inlining step whose time grows with the square of the
 number of cells of one type (45,406 ``DFFHQx4``).
 
-Release 1.0
+Current RTL
 -----------
 
-For release 1.0 we ran a full ``.ci/run`` on a clean clone with an empty
-HOME twice (passed in 50.3 minutes beside layouts, and in 25.7 minutes on an
-idle machine), ``fi-full`` on the release RTL (20,000 flips,
-no miss) and the three gate-level targets on a netlist synthesized before
-the last RTL changes of the release. ``make pnr`` signed off ``sl_timing``
-and ``sl_weight_store``, and the other five units stopped in detailed
-routing. The weight-set proof was then undecided and was checked as
-``a_set_words`` in simulation only. ``make synth`` was not run on the
-release RTL.
+On the current RTL we ran a full ``.ci/run`` on a clean clone with an empty
+HOME. On commit b31244a every part passed except the PX planted test bugs,
+whose unchanged-copy run of ``px-unit-slow`` ran past its 900 s
+wall-clock limit. After that testbench's copies were built with ``-O1``, the run on
+commit e6cf15c passed every part in 33.2 minutes, with 98 top-level runs,
+coverage at 99.4% of lines and 96.2% of branches, ``fi-ci`` at 4,600 and
+2,000 flips without a miss, 23 AE and 24 PX planted bugs killed. We also
+ran ``fi-full`` (20,000 uniform and 3,000 aimed flips, no miss) and ``make
+pnr`` of ``sl_weight_store`` and ``sl_timing``. The gate-level targets last
+ran on a netlist synthesized before the last RTL changes of release 1.0,
+and ``make synth`` was not run on the current RTL.

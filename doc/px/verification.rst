@@ -1268,7 +1268,11 @@ Run time and CI
 ~~~~~~~~~~~~~~~
 
 Each copy builds its testbench once and runs it for a few seconds, so the
-C++ of the copies is compiled without optimization (``OPT_FAST=-O0``).
+C++ of the copies is compiled without optimization (``OPT_FAST=-O0``). The
+slow-control testbench is the exception. It runs 16 ms of I2C traffic,
+which took 267 s without optimization on an idle machine and ran past the
+900 s limit of a row beside the other CI lanes, so its evaluation code is
+compiled with ``-O1`` (74 s for build and run on an idle machine).
 On this machine, under load, the readout testbench built in 569 s with the
 default ``-Os`` and in 215 s without optimization a few minutes later, and
 its run grew from 1 s to 5 s of CPU time. Rows start in order of how many
@@ -1296,8 +1300,8 @@ run.
 
 CI runs the target as the part ``pxmutants`` in a lane of its own with four
 rows at a time, so that it can use all eight cores once the other lanes end.
-In the last full ``.ci/run`` (26.5 minutes on a clean clone on an idle
-machine) the part took 26.3 minutes and was the longest.
+In the last full ``.ci/run`` (33.2 minutes on a clean clone on an idle
+machine) the part took 30.8 minutes and was the longest.
 
 Gate-level simulation
 ---------------------

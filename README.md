@@ -154,8 +154,8 @@ Of the seven units, `sl_timing`, `sl_weight_store`, `sl_frame_builder` and
 The current RTL has every feature listed above, and no known data
 corruption or hang. For it we ran, on this machine:
 
-- a full `.ci/run` on a clean clone with an empty HOME, which covers every
-  item of `make ci`,
+- a full `.ci/run` on a clean clone with an empty HOME (commit e6cf15c,
+  passed in 33.2 minutes), which covers every item of `make ci`,
 - `fi-full` (20,000 uniform and 3,000 aimed flips, no miss),
 - `make pnr` of `sl_weight_store` and `sl_timing`, with the outcome per unit
   in the table below.
@@ -174,7 +174,7 @@ each one is named with it.
 
 | Result | Measured | Target | Make target |
 | --- | --- | --- | --- |
-| Frame timing | every frame of every top-level test, 86 runs (three seeds, and `smoke` on seed 7 as well), in cycle 0 of crossing `t + L`, `out_strobe` once per 11 cycles, zero cycles of deviation | zero deviation | `top-test` |
+| Frame timing | every frame of every top-level test, 98 runs (three seeds, and `smoke` on seed 7 as well), in cycle 0 of crossing `t + L`, `out_strobe` once per 11 cycles, zero cycles of deviation | zero deviation | `top-test` |
 | Fixed depth `P` | 5 crossings (`uc1_l8_a3` runs at `L = 8`, `A = 3`) | 5 or fewer | `top-test` |
 | Multiplier utilization | 2,400 products in 2,464 lane-cycles (97.4%) | 97.4% | `unit-mac` |
 | Feature before rounding against `x_c * 2^k / S`, every code, scale and mantissa | within 0.0694 LSB; features within 0.5643 LSB | 0.08 LSB, 0.58 LSB | `unit-norm` |
@@ -200,7 +200,7 @@ each one is named with it.
 | Fault injection, CI share | 4,000 flips over two stimuli and 600 aimed, 1,000 flips around the power-up release and 1,000 around eleven resets in mid-run, one in every slot cycle, no miss | no miss | `fi-ci` |
 | RTL line and branch coverage | 99.4% of lines, 96.2% of branches, all 20 cover points hit | 90%, every cover point | `coverage` |
 | Planted test bugs | 23 of 30 killed by their tests, 6 proved equivalent, 1 waived with its reason | 30, at most two waived | `mutants` |
-| CI run time | 26.5 minutes for both blocks with the `pxmutants` lane (its longest part, 26.3 minutes) on a clean clone with an empty HOME on an otherwise idle machine, and 26.0 minutes in an earlier run with a synthesis beside part of it | under 30 minutes | `.ci/run` |
+| CI run time | 33.2 minutes for both blocks on a clean clone with an empty HOME on an otherwise idle machine (commit e6cf15c), the longest parts `pxmutants` (30.8 minutes) and `px` (30.3 minutes) on their lanes | under 30 minutes | `.ci/run` (missed, see known issues) |
 
 The synthesis figures come from the RTL before the release mask, the
 configuration-sized ports and the repair-bank fix, and `make synth` has not
@@ -385,10 +385,15 @@ by reasoning, or a part not yet built.
   counts of counter 8.
 - The proof, mutant and fault-injection time-outs are wall-clock, so a
   heavily loaded machine can fail CI on a time-out.
-- CI is close to its half-hour aim. The last full `.ci/run` took 26.5
-  minutes on an idle machine, and its longest part, the PX planted test
-  bugs, took 26.3 minutes on its own lane. An earlier run with other builds beside it took
-  34.2 minutes, before that lane was added.
+- CI misses its half-hour aim. The last full `.ci/run` took 33.2 minutes
+  on an otherwise idle machine, up from 26.5 minutes before the new
+  top-level tests, the aimed flips and the longer unit tests. Its lanes
+  oversubscribe the eight cores, so the longest parts, the PX planted test
+  bugs (30.8 minutes) and the PX lane (30.3 minutes), wait for CPU most of
+  the time. In the run before it, the unchanged-copy run of `px-unit-slow`
+  in the planted-bug lane ran past its 900 s wall-clock limit; that
+  testbench's copies are now compiled with `-O1`, and the limit is
+  unchanged. The lanes need balancing against the cores.
 - The alignment unit compares every lane's buffer entry with one expected
   stamp register (`u_align.rd_stamp_q`). A flip of it in the check cycle
   rejects all 12 lanes of one frame, which reads as zero with `LANE_ERR`
@@ -426,7 +431,7 @@ by reasoning, or a part not yet built.
   own reset copy, and the `px-synth` netlist of commit a635ca7 holds the
   four synchronizer flops of every chain. The autoencoder has not been
   synthesized since the change.
-- `px-mutants` is the longest part of CI (26.3 minutes with four rows at
+- `px-mutants` is the longest part of CI (30.8 minutes with four rows at
   a time in the last `.ci/run`), so it sets the CI time.
 - The proof of M11 (`flight_last` of the readout sequencer) holds only with
   the three copies of the sequencer's inputs alike, that is without an
