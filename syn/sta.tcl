@@ -14,3 +14,9 @@ read_sdc $::env(SL_ROOT)/syn/constraint.sdc
 report_checks -path_delay max -path_group core_clock -group_path_count 20 -format end
 report_checks -path_delay max -path_group core_clock -fields {slew cap} -digits 1
 report_checks -path_delay min -path_group core_clock -group_path_count 5 -format end
+
+# JUDGEMENT
+source $::env(SL_ROOT)/syn/sta_checks.tcl
+sl_check_timing
+sl_check_majority rst_vote_n {u_rst_gen.g_sync[0].u_sync/rst_no u_rst_gen.g_sync[1].u_sync/rst_no u_rst_gen.g_sync[2].u_sync/rst_no}
+sl_finish

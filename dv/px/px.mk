@@ -39,17 +39,18 @@ include dv/px/formal/formal.mk
 px-regs-check:
 	python3 dv/px/sw/check_regs.py
 
-# SYNTHESIS AND SLOW-CORNER TIMING (outside CI)
+# SYNTHESIS AND SLOW-CORNER TIMING (outside CI, part of `make synth`)
 PX_SYN_DIR := $(BUILD)/px/syn
 .PHONY: px-synth
 px-synth:
 	mkdir -p $(PX_SYN_DIR)
-	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/px/config.mk \
+	$(MAKE) -j1 -S -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/px/config.mk \
 		SL_ROOT=$(CURDIR) WORK_HOME=$(CURDIR)/$(PX_SYN_DIR) NUM_CORES=$(JOBS) synth
-	set -o pipefail; NETLIST=$$(ls $(PX_SYN_DIR)/results/asap7/shoreline_px/base/1_2_yosys.v) SL_ROOT=$(CURDIR) \
-		sta -no_init -exit syn/px/sta.tcl | tee $(PX_SYN_DIR)/timing.rpt
+	test -f $(PX_SYN_DIR)/results/asap7/shoreline_px/base/1_2_yosys.v
+	set -o pipefail; NETLIST=$(PX_SYN_DIR)/results/asap7/shoreline_px/base/1_2_yosys.v SL_ROOT=$(CURDIR) \
+		sta -no_init -exit syn/px/sta.tcl 2>&1 | tee $(PX_SYN_DIR)/timing.rpt
 	@! grep -q "^Error" $(PX_SYN_DIR)/timing.rpt
-	@grep -q "slack" $(PX_SYN_DIR)/timing.rpt
+	@grep -qx "sta-checks: PASS" $(PX_SYN_DIR)/timing.rpt
 	@grep -A1 "Chip area for top module" $(PX_SYN_DIR)/reports/asap7/shoreline_px/base/synth_stat.txt
 
 include syn/px/pnr.mk
