@@ -1,22 +1,37 @@
 # PLACE AND ROUTE (unit by unit, outside CI)
+# One unit at a time on every core, because detailed routing of a large unit
+# takes 7 to 14 GB. The flow's own Makefile is not safe under -j or -k, so it
+# is always called with -j1 -S whatever the caller passes.
 PNR_DIR := $(BUILD)/pnr
 PNR_WORK := $(abspath $(PNR_DIR))
 PNR_UNITS := sl_timing sl_weight_store sl_slow_ctrl sl_mac_array sl_link_align sl_unpack_norm sl_frame_builder
-PNR_JOBS ?= 2
-PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk \
-	SL_ROOT=$(CURDIR) WORK_HOME=$(PNR_WORK) NUM_CORES=$(JOBS)
+PNR_JOBS ?= 1
+PNR_CORES ?= $(shell nproc)
+PNR_FLOW = $(MAKE) -j1 -S --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk \
+	SL_ROOT=$(CURDIR) WORK_HOME=$(PNR_WORK) NUM_CORES=$(PNR_CORES)
 
-.PHONY: pnr pnr-units pnr-sizes pnr-budget $(addprefix pnr-,$(PNR_UNITS))
+.PHONY: pnr ae-pnr pnr-units pnr-sizes pnr-budget $(addprefix pnr-,$(PNR_UNITS))
 
+# Both blocks, each judged on its own
 pnr:
+	-$(MAKE) -k -j $(PNR_JOBS) pnr-units px-pnr-units
+	status=0; \
+	python3 syn/pnr/pnr_report.py --work $(PNR_WORK) $(PNR_UNITS) || status=1; \
+	python3 syn/pnr/pnr_report.py --work $(PX_PNR_WORK) $(PX_PNR_UNITS) || status=1; \
+	exit $$status
+
+ae-pnr:
 	-$(MAKE) -k -j $(PNR_JOBS) pnr-units
 	python3 syn/pnr/pnr_report.py --work $(PNR_WORK) $(PNR_UNITS)
 
 pnr-units: $(addprefix pnr-,$(PNR_UNITS))
 
+# A failed run deletes the unit's sign-off report, so that an older one cannot
+# pass in the summary.
 $(addprefix pnr-,$(PNR_UNITS)): pnr-%:
 	@mkdir -p $(PNR_DIR)
-	$(PNR_FLOW) UNIT=$* finish > $(PNR_DIR)/$*.log 2>&1 || { tail -20 $(PNR_DIR)/$*.log; exit 1; }
+	$(PNR_FLOW) UNIT=$* finish > $(PNR_DIR)/$*.log 2>&1 \
+		|| { rm -f $(PNR_WORK)/reports/asap7/$*/base/6_signoff.rpt; tail -20 $(PNR_DIR)/$*.log; exit 1; }
 
 # FULL-SIZE SYNTHESIS AND PORT TIMING
 # Synthesis with -noabc does not use the port delays, so these runs take only

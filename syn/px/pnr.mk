@@ -4,11 +4,11 @@ PX_PNR_DIR := $(BUILD)/px/pnr
 PX_PNR_WORK := $(abspath $(PX_PNR_DIR))
 PX_PNR_UNITS := sl_px_timing sl_px_hit_in sl_px_hit_mem sl_px_bx_table sl_px_trigger sl_px_readout sl_px_slow_ctrl
 PX_PNR_MACROS := fakeram7_256x32 fakeram_256x128 fakeram7_64x256
-PX_PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/px/unit_config.mk \
-	SL_ROOT=$(CURDIR) WORK_HOME=$(PX_PNR_WORK) NUM_CORES=$(JOBS)
+PX_PNR_FLOW = $(MAKE) -j1 -S --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/px/unit_config.mk \
+	SL_ROOT=$(CURDIR) WORK_HOME=$(PX_PNR_WORK) NUM_CORES=$(PNR_CORES)
 
-# One unit at a time, because detailed routing of one unit takes 7 to 9 GB.
-PX_PNR_JOBS ?= 1
+# One unit at a time, as for the autoencoder
+PX_PNR_JOBS ?= $(PNR_JOBS)
 
 .PHONY: px-pnr px-pnr-units px-pnr-sizes px-pnr-budget $(addprefix px-pnr-,$(PX_PNR_UNITS))
 
@@ -20,7 +20,8 @@ px-pnr-units: $(addprefix px-pnr-,$(PX_PNR_UNITS))
 
 $(addprefix px-pnr-,$(PX_PNR_UNITS)): px-pnr-%:
 	@mkdir -p $(PX_PNR_DIR)
-	$(PX_PNR_FLOW) UNIT=$* finish > $(PX_PNR_DIR)/$*.log 2>&1 || { tail -20 $(PX_PNR_DIR)/$*.log; exit 1; }
+	$(PX_PNR_FLOW) UNIT=$* finish > $(PX_PNR_DIR)/$*.log 2>&1 \
+		|| { rm -f $(PX_PNR_WORK)/reports/asap7/$*/base/6_signoff.rpt; tail -20 $(PX_PNR_DIR)/$*.log; exit 1; }
 
 # FULL-SIZE SYNTHESIS AND PORT TIMING
 # The clock comes from the block constraints, so that the port budget can be
