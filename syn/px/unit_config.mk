@@ -24,4 +24,28 @@ export VERILOG_TOP_PARAMS = CFG '{num_groups:4,$(PX_CFG_TAIL)}
 endif
 endif
 
+# FLOORPLAN OF sl_px_hit_mem
+# The macro placer put four macros up to 84 um apart on one clock leaf, and
+# hold repair of the port-to-macro paths then stopped at the resizer's cap
+# (RSZ-0060). Each group's two banks face each other across one pin channel
+# instead, with every macro clock pin on the middle channel.
+ifeq ($(UNIT),sl_px_hit_mem)
+export CORE_UTILIZATION =
+export DIE_AREA = 0 0 116 116
+export CORE_AREA = 1.026 1.08 114.966 114.75
+export MACRO_PLACEMENT_TCL = $(SL_ROOT)/syn/px/sl_px_hit_mem_macros.tcl
+endif
+
+# FLOORPLAN OF sl_px_bx_table
+# The two macros are taller with their halos than the core that 45%
+# utilization gives (MPL-0006), so the core is 74 x 98 um with one macro at
+# each side. They stay upright, because only the vertical M5 straps reach
+# their M4 supply rails.
+ifeq ($(UNIT),sl_px_bx_table)
+export CORE_UTILIZATION =
+export DIE_AREA = 0 0 76 100
+export CORE_AREA = 1.026 1.08 74.97 98.82
+export MACRO_PLACEMENT_TCL = $(SL_ROOT)/syn/px/sl_px_bx_table_macros.tcl
+endif
+
 include $(SL_ROOT)/syn/pnr/layout.mk

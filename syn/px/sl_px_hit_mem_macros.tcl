@@ -1,0 +1,16 @@
+place_macro -macro_name {g_group\[0\].u_ram.g_bank\[0\].u_macro} -location {3.026 3.120} -orientation MY
+place_macro -macro_name {g_group\[0\].u_ram.g_bank\[1\].u_macro} -location {18.386 3.120} -orientation R0
+place_macro -macro_name {g_group\[4\].u_ram.g_bank\[0\].u_macro} -location {3.026 70.728} -orientation R180
+place_macro -macro_name {g_group\[4\].u_ram.g_bank\[1\].u_macro} -location {18.386 70.728} -orientation MX
+place_macro -macro_name {g_group\[1\].u_ram.g_bank\[0\].u_macro} -location {30.746 3.120} -orientation MY
+place_macro -macro_name {g_group\[1\].u_ram.g_bank\[1\].u_macro} -location {46.106 3.120} -orientation R0
+place_macro -macro_name {g_group\[5\].u_ram.g_bank\[0\].u_macro} -location {30.746 70.728} -orientation R180
+place_macro -macro_name {g_group\[5\].u_ram.g_bank\[1\].u_macro} -location {46.106 70.728} -orientation MX
+place_macro -macro_name {g_group\[2\].u_ram.g_bank\[0\].u_macro} -location {58.466 3.120} -orientation MY
+place_macro -macro_name {g_group\[2\].u_ram.g_bank\[1\].u_macro} -location {73.826 3.120} -orientation R0
+place_macro -macro_name {g_group\[6\].u_ram.g_bank\[0\].u_macro} -location {58.466 70.728} -orientation R180
+place_macro -macro_name {g_group\[6\].u_ram.g_bank\[1\].u_macro} -location {73.826 70.728} -orientation MX
+place_macro -macro_name {g_group\[3\].u_ram.g_bank\[0\].u_macro} -location {86.186 3.120} -orientation MY
+place_macro -macro_name {g_group\[3\].u_ram.g_bank\[1\].u_macro} -location {101.546 3.120} -orientation R0
+place_macro -macro_name {g_group\[7\].u_ram.g_bank\[0\].u_macro} -location {86.186 70.728} -orientation R180
+place_macro -macro_name {g_group\[7\].u_ram.g_bank\[1\].u_macro} -location {101.546 70.728} -orientation MX
