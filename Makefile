@@ -160,6 +160,16 @@ elab:
 # The flow's Makefile is not safe under -j or -k, so it is called with -j1 -S
 # whatever the caller passes.
 SYN_DIR := $(BUILD)/syn
+
+# Every bit of every triplicated register must keep its three copies, of one
+# flop type, in the netlist.
+define tmr_copy_check
+	@set -o pipefail; grep DFF $(1) | grep -oE '\\\S*g_copy\[[012]\]\.copy_q\S*' \
+		| sed -E 's/g_copy\[[012]\]/g_copy[*]/' | sort | uniq -c > $(2)
+	@awk '$$1 != 3 {print "copies: " $$0; bad = 1} \
+		END {print "copies: " NR " triplicated flop bits" (bad ? ", not all in three copies" : ", each in three"); \
+		exit bad || NR == 0}' $(2)
+endef
 AE_SYN_RESULTS := $(SYN_DIR)/results/asap7/shoreline/base
 synth: ae-synth px-synth
 
@@ -171,12 +181,9 @@ ae-synth:
 	set -o pipefail; NETLIST=$(AE_SYN_RESULTS)/1_2_yosys.v SL_ROOT=$(CURDIR) \
 		sta -no_init -exit syn/sta.tcl 2>&1 | tee $(SYN_DIR)/timing.rpt
 	@! grep -q "^Error" $(SYN_DIR)/timing.rpt
+	@! grep -q "black box" $(SYN_DIR)/timing.rpt
 	@grep -qx "sta-checks: PASS" $(SYN_DIR)/timing.rpt
-	@# Every triplicated register must keep three copies of equal size in the netlist.
-	@set -o pipefail; grep DFF $(AE_SYN_RESULTS)/1_2_yosys.v \
-		| grep -oE 'g_copy\[[012]\]\.copy_q' | sort | uniq -c | tee $(SYN_DIR)/copies.txt
-	@test $$(awk '{print $$1}' $(SYN_DIR)/copies.txt | sort -u | wc -l) -eq 1
-	@test $$(wc -l < $(SYN_DIR)/copies.txt) -eq 3
+	$(call tmr_copy_check,$(AE_SYN_RESULTS)/1_2_yosys.v,$(SYN_DIR)/copies.txt)
 	@grep -A1 "Chip area for top module" $(SYN_DIR)/reports/asap7/shoreline/base/synth_stat.txt
 
 include dv/top/top.mk

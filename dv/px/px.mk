@@ -50,7 +50,9 @@ px-synth:
 	set -o pipefail; NETLIST=$(PX_SYN_DIR)/results/asap7/shoreline_px/base/1_2_yosys.v SL_ROOT=$(CURDIR) \
 		sta -no_init -exit syn/px/sta.tcl 2>&1 | tee $(PX_SYN_DIR)/timing.rpt
 	@! grep -q "^Error" $(PX_SYN_DIR)/timing.rpt
+	@! grep -q "black box" $(PX_SYN_DIR)/timing.rpt
 	@grep -qx "sta-checks: PASS" $(PX_SYN_DIR)/timing.rpt
+	$(call tmr_copy_check,$(PX_SYN_DIR)/results/asap7/shoreline_px/base/1_2_yosys.v,$(PX_SYN_DIR)/copies.txt)
 	@grep -A1 "Chip area for top module" $(PX_SYN_DIR)/reports/asap7/shoreline_px/base/synth_stat.txt
 
 include syn/px/pnr.mk

@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
 import argparse
+import math
 import pathlib
 import re
 import sys
@@ -65,10 +66,15 @@ def signoff(work, unit):
     return values
 
 
+# A slack printed as -0.0 was negative before rounding, so the sign decides.
+def non_negative(value):
+    return math.copysign(1.0, value) > 0
+
+
 def passed(values):
     ok = values["nets_routed"] == values["nets_total"] and values["drc"] == 0
     for corner in CORNERS:
-        ok = ok and values[("setup_ws", corner)] >= 0 and values[("hold_ws", corner)] >= 0
+        ok = ok and non_negative(values[("setup_ws", corner)]) and non_negative(values[("hold_ws", corner)])
     return ok
 
 

@@ -39,8 +39,8 @@ puts $out [format "area_um2 %.1f" $area]
 
 # SLACK PER CORNER
 foreach corner $::env(CORNERS) {
-  puts $out [format "setup_ws %s %.1f" $corner [worst_slack -max -scene $corner]]
-  puts $out [format "hold_ws %s %.1f" $corner [worst_slack -min -scene $corner]]
+  puts $out [format "setup_ws %s %.3f" $corner [worst_slack -max -scene $corner]]
+  puts $out [format "hold_ws %s %.3f" $corner [worst_slack -min -scene $corner]]
 }
 close $out
 

@@ -14,7 +14,15 @@ read_sdc $::env(SL_ROOT)/syn/px/constraint.sdc
 # group (data pins) is meaningful here.
 report_checks -path_delay max -path_group core_clock -group_path_count 20 -format end
 report_checks -path_delay max -path_group core_clock -fields {slew cap} -digits 1
-report_checks -path_delay min -path_group core_clock -group_path_count 5 -format end
+
+# The input pins reach their first flops with a zero minimum delay and ideal
+# clocks here, so their hold is repaired and judged in the unit layouts,
+# which keep the same zero minimum delay on those pins.
+puts "HOLD FROM FLOPS AND MACROS"
+report_checks -path_delay min -path_group core_clock -from [all_registers -clock_pins] \
+  -group_path_count 5 -format end
+puts "HOLD FROM INPUT PINS"
+report_checks -path_delay min -path_group core_clock -from [all_inputs] -group_path_count 5 -format end
 
 # JUDGEMENT
 source $::env(SL_ROOT)/syn/sta_checks.tcl
