@@ -144,9 +144,9 @@ Second review
      - serious
      - The reset synchronizers are kept as separate modules in synthesis,
        so every copy has its own reset net and cannot be merged. ``make
-       synth`` counts the copies left in the netlist (2,969 flops in each of
-       the three), and ``gl-upset`` flips 300 copy flops of the netlist with
-       every frame intact.
+       synth`` fails unless every bit of every triplicated register keeps
+       exactly three copies in the netlist (3,006 bits), and ``gl-upset``
+       flips 300 copy flops of the netlist with every frame intact.
      - ``make synth``
    * - DR-19
      - One flipped bit in the SYNC word drops a lane for two orbits.

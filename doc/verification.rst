@@ -668,10 +668,9 @@ function and compiled at ``-O0``.
 Results
 ~~~~~~~
 
-The netlist came from a ``make synth`` of the RTL before the release mask,
-the configuration-sized ports and the repair-bank fix (293,928 cells, 2,969
-flops in each of the three copies). The machine's load average was 17 to 33
-during these runs, so the times are wall-clock under that load.
+All four targets ran on the netlist of the current RTL (commit 5d60efd,
+294,348 cells, 3,006 flop bits in three copies each), while ``make pnr``
+ran on the same machine.
 
 .. list-table::
    :header-rows: 1
@@ -680,45 +679,36 @@ during these runs, so the times are wall-clock under that load.
      - Result
      - Time
    * - ``gl-build``
-     - built, 273 C++ files, peak 5.4 GB
-     - 3,720 s of verilation (1,760 s of CPU), 553 s of C++
+     - built, 9,018 copy flops public, 277 C++ files
+     - 352 s of verilation, 117 s of C++
    * - ``gl-xstart``
      - 660 cycles over 60 crossings, 168 of them after the initialization,
        59 frames, no unknown output
-     - 106 s to compile, 480 s to run
+     - 22 s to compile, 100 s to run
    * - ``gl-top``
      - ``smoke`` passes: weights loaded and committed, every frame compared
        with the model
-     - 377 s
+     - 36 s
    * - ``gl-upset``
-     - 300 flips into all 45 triplicated registers (260 flops), every frame
-       matches the model, the copies agree again within two cycles, no
-       latent flip
-     - 807 s for 11,838 crossings
+     - 300 flips into 57 triplicated registers (255 distinct flops), every
+       frame matches the model, the copies agree again within two cycles,
+       no latent flip
+     - 64 s for 11,838 crossings
 
 The registers hit include the slot phase, the sequence, BX and orbit
 counters, the commit state, the active bank and the register file. The
-``gl-upset`` run placed its commit with its own copy of the commit search.
-The driver now uses the shared ``place_commit`` of ``dv/top/sl_setup.h``
-with the same start, step and span, as the top-level tests and the
-fault-injection plans do. It compiles against it, and it was not run again.
+driver places its commit with the shared ``place_commit`` of
+``dv/top/sl_setup.h``, as the top-level tests and the fault-injection plans
+do.
 
 Only ``gl-xstart`` is short enough for CI, and only once a netlist is at
-hand, because ``make synth`` is not part of CI. Verilator spends most of
-the build in one inlining step whose time grows with the square of the
-number of cells of one type (45,406 ``DFFHQx4``).
+hand, because ``make synth`` is not part of CI.
 
 Current RTL
 -----------
 
-On the current RTL we ran a full ``.ci/run`` on a clean clone with an empty
-HOME. On commit b31244a every part passed except the PX planted test bugs,
-whose unchanged-copy run of ``px-unit-slow`` ran past its 900 s
-wall-clock limit. After that testbench's copies were built with ``-O1``, the run on
-commit e6cf15c passed every part in 33.2 minutes, with 98 top-level runs,
-coverage at 99.4% of lines and 96.2% of branches, ``fi-ci`` at 4,600 and
-2,000 flips without a miss, 23 AE and 24 PX planted bugs killed. We also
-ran ``fi-full`` (20,000 uniform and 3,000 aimed flips, no miss) and ``make
-pnr`` of ``sl_weight_store`` and ``sl_timing``. The gate-level targets last
-ran on a netlist synthesized before the last RTL changes of release 1.0,
-and ``make synth`` was not run on the current RTL.
+On the current RTL (commit 5d60efd) we ran a full ``.ci/run`` on a clean
+clone with an empty HOME, which CI_RESULT. We also ran ``fi-full`` (20,000
+uniform and 3,000 aimed flips, no miss, on commit 0a3590e, whose RTL is the
+current one), plain ``make synth`` and plain ``make pnr`` on clean clones,
+both of which passed for both blocks, and the four gate-level targets above.

@@ -1327,10 +1327,10 @@ sequential cell models of ``dv/gl``, and runs one test from random initial
 state (``smoke`` on seed 1 unless ``PX_GL_TEST`` and ``PX_GL_SEED`` say
 otherwise). The run is scored exactly as an RTL run.
 
-Both ran on the netlist of the RTL at commit a635ca7 (125,377 cells, +1,312
-ps of setup slack with ideal clocks), and ``px-gl-top`` also on seeds 2 and 3
-on the netlist of commit 7809b44, before each I2C synchronizer chain took
-its own reset copy.
+Both ran on the netlist of commit c39196b, whose RTL is the current one
+(125,377 cells, +1,312 ps of setup slack with ideal clocks), and ``px-gl-top`` also
+on seeds 2 and 3 on the netlist of commit 7809b44, before each I2C
+synchronizer chain took its own reset copy.
 
 .. list-table::
    :header-rows: 1
@@ -1341,15 +1341,16 @@ its own reset copy.
    * - ``px-gl-xstart``
      - Every output known and as expected in all 553 cycles from the second
        cycle of reset to the end of crossing 63, 63 strobes and four
-       ``NO_DATA`` events (8 event words). Compiled in 12 s, ran in 56 s.
+       ``NO_DATA`` events (8 event words). Compiled in 18 s, ran in 57 s.
      - every control output known from the end of reset on
    * - ``px-gl-top``
-     - ``smoke`` passes on seed 1 in 76 s, with 27 events and 155 hit
+     - ``smoke`` passes on seed 1 in 113 s, with 27 events and 155 hit
        words, ``busy`` in 450,440 cycles and every counter read as the
        model predicts. On the earlier netlist seeds 1, 2 and 3
        (``PX_GL_SEED``) passed with 27, 30 and 37 events.
      - pass
 
-Verilating the netlist took 164 s and compiling the model 70 s at two
-jobs. No other top-level test and no upset run have been run on the
-netlist, and no netlist after layout exists yet.
+Verilating the netlist took 159 s and compiling the model 99 s at two
+jobs, on a machine shared with layout runs. No other top-level test and no
+upset run have been run on the netlist, and no netlist after layout has been
+simulated.

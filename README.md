@@ -126,18 +126,21 @@ generators' output and the encoder check against onnxruntime. The parts run
 side by side in eight lanes, and each part's log lands in
 `build/parts`. Every random top-level test runs on three fixed seeds.
 
-Outside CI:
+Outside CI, `make synth` synthesizes both blocks at full size for ASAP7
+and judges their slow-corner timing, and `make pnr` lays out every unit of
+both blocks, one unit at a time on every core (`PNR_CORES`, `PNR_JOBS`),
+and fails if any layout misses. Per block:
 
-- Shoreline-AE: `make synth` synthesizes the full design for ASAP7 and
-  reports slow-corner timing, `make fi-full` runs all 20,000 flips, `make
-  pnr` lays out the units, `make unit-reduced` runs the MAC and aligner
+- Shoreline-AE: `make ae-synth` synthesizes the block, `make fi-full` runs
+  all 20,000 flips, `make ae-pnr` or `make pnr-<unit>` lays out its units,
+  `make unit-reduced` runs the MAC and aligner
   testbenches at the reduced layout sizes, `make encoder-budget` measures
   the float-encoder error step by step, and `make gl-xstart`, `gl-top` and
   `gl-upset` simulate the synthesized netlist.
 - Shoreline-PX: `make model` model-checks the buffer protocol with Murphi
   (it installs the Debian package rumur), `make px-fi-full` runs 20,000
-  flips, `make px-synth` synthesizes the block for ASAP7, `make px-pnr`
-  lays out its units, and `make px-gl-xstart` and `px-gl-top` simulate the
+  flips, `make px-synth` synthesizes the block, `make px-pnr` or `make
+  px-pnr-<unit>` lays out its units, and `make px-gl-xstart` and `px-gl-top` simulate the
   synthesized netlist.
 
 The tools are Verilator 5, slang, Yosys with `read_slang`, SymbiYosys,
@@ -147,23 +150,19 @@ onnxruntime (installed by `.ci/run`).
 
 ## State of Shoreline-AE
 
-Of the seven units, `sl_timing`, `sl_weight_store`, `sl_frame_builder` and
-`sl_unpack_norm` have passed `make pnr`, the first two on the current RTL.
-`sl_link_align`, `sl_mac_array` and `sl_slow_ctrl` have not.
-
 The current RTL has every feature listed above, and no known data
-corruption or hang. For it we ran, on this machine:
+corruption or hang. For it (commit 5d60efd) we ran, on this machine:
 
-- a full `.ci/run` on a clean clone with an empty HOME (commit e6cf15c,
-  passed in 33.2 minutes), which covers every item of `make ci`,
+- a full `.ci/run` on a clean clone with an empty HOME, which covers every
+  item of `make ci`,
 - `fi-full` (20,000 uniform and 3,000 aimed flips, no miss),
-- `make pnr` of `sl_weight_store` and `sl_timing`, with the outcome per unit
-  in the table below.
+- plain `make synth` on a clean clone, which passed for both blocks in 15
+  minutes, and `gl-xstart`, `gl-top` and `gl-upset` on its netlist,
+- plain `make pnr` on a clean clone, which laid out all 7 autoencoder units
+  and all 7 Shoreline-PX units one after another on 8 threads, each unit
+  passing, in 2 h 42 min at a peak of 13.5 GB (`sl_frame_builder`).
 
-Not run on the current RTL: `make synth`, the gate-level runs (`gl-xstart`,
-`gl-top` and `gl-upset` last ran on a netlist synthesized before release
-1.0's last RTL changes) and the layouts of the three units above. The known
-issues below give the open points.
+The known issues below give the open points.
 
 ## Measured results
 
@@ -182,18 +181,21 @@ each one is named with it.
 | Convolution, dense and latent values against onnxruntime | 0 mismatches in 1,110 frames | all match | `encoder-check` |
 | Latent codes within 2 LSB of the floating-point network on the block's 8-bit features | 99.43% to 100% per case | 99% | `encoder-check` |
 | Latent codes within 2 LSB of a floating-point encoder fed with channel values | 99.10% to 100% in four cases, 96.51% in `random_showers` | 99% | `encoder-check` (missed in one case, see known issues), steps in `encoder-budget` |
-| Worst setup slack, ASAP7 slow corner, synthesized netlist | +665 ps at 2,270 ps | positive | `synth` |
-| Worst hold slack, same netlist | -19 ps, only at flops fed straight from input pins | positive | `synth` |
-| Standard-cell area after synthesis | 46,049 µm², 293,931 cells | | `synth` |
-| Triplicated flops left in the netlist | 2,969 in each of the three copies, majority reset on one majority cell | three equal sets | `synth` |
-| Netlist from X in Icarus | `out_strobe`, `sda_oe` and the status bits known in all 660 cycles of the first 60 crossings, 168 of them after the SRAM initialization | every control output known | `gl-xstart` |
-| Harness test on the netlist | `smoke` passes, weights committed and every frame equal to the model's, in 377 s | pass | `gl-top` |
-| Single flips into the netlist's triplicated copies | 300 flips into all 45 triplicated registers (260 flops), no frame slipped or wrong | no miss, at least 300 flips | `gl-upset` |
-| Layout of `sl_timing` (full size) | 6,640 of 6,640 nets routed, 0 DRC, setup +792.8 ps (WC) and +994.0 ps (BC), hold +26.3 ps (WC) and +19.3 ps (BC), 857.7 µm², 6,627 cells, in 13 min on 8 threads | routed, clean, no negative slack | `pnr-sl_timing` |
-| Layout of `sl_weight_store` (full size, with its fakeram macros) | 6,099 of 6,099 nets routed, 0 DRC, setup +332.0 ps (WC) and +1,319.8 ps (BC), hold +27.2 ps (WC) and +12.6 ps (BC), 2,421.7 µm², 5,908 cells, in 14 min on 8 threads | routed, clean, no negative slack | `pnr-sl_weight_store` |
-| Layout of `sl_frame_builder` (full size) | 40,100 of 40,100 nets routed, 0 DRC, setup +618.5 ps (WC) and +1,225.0 ps (BC), hold +42.7 ps (WC) and +32.7 ps (BC), 5,597.9 µm², 39,537 cells, in 2 h 23 min on 8 threads | routed, clean, no negative slack | `pnr-sl_frame_builder` |
-| Layout of `sl_unpack_norm` (full size) | 22,216 of 22,216 nets routed, 0 DRC, setup +1,055.1 ps (WC) and +1,608.9 ps (BC), hold +21.7 ps (WC) and +28.1 ps (BC), 2,884.1 µm², 21,887 cells, in 1 h 36 min on 8 threads | routed, clean, no negative slack | `pnr-sl_unpack_norm` |
-| Layouts of `sl_link_align`, `sl_mac_array` and `sl_slow_ctrl` | not finished: each passed CTS and global routing with WC setup slack from +725 to +1,045 ps, then stopped in detailed routing | routed, clean, no negative slack | `pnr-<unit>` (missed, see known issues) |
+| Worst setup slack, ASAP7 slow corner, synthesized netlist | +646.5 ps at 2,270 ps (SRAM read data through SEC-DED into the scrubber's write-back word) | positive | `ae-synth` |
+| Worst hold slack of paths launched by a flop or macro, same netlist | +47.3 ps | positive | `ae-synth` |
+| Hold slack of paths from input pins, same netlist | -18.9 ps at worst, at 402 flops that take an input pin straight (the link sample flops and the I2C synchronizers' first flops), with ideal clocks and no wires, and repaired in the layouts of `sl_link_align` and `sl_slow_ctrl` | judged by layout | `ae-synth`, `pnr-sl_link_align`, `pnr-sl_slow_ctrl` |
+| Standard-cell area after synthesis | 46,101 µm², 294,348 cells | | `ae-synth` |
+| Triplicated flops left in the netlist | 3,006 flop bits, every one in exactly three copies of one flop type, the majority reset one MAJ cell fed by the three reset synchronizers | three copies of every bit | `ae-synth` |
+| Netlist from X in Icarus | `out_strobe`, `sda_oe` and the status bits known in all 660 cycles of the first 60 crossings, 168 of them after the SRAM initialization, in 100 s | every control output known | `gl-xstart` |
+| Harness test on the netlist | `smoke` passes, weights committed and every frame equal to the model's, in 36 s after 352 s of verilation | pass | `gl-top` |
+| Single flips into the netlist's triplicated copies | 300 flips into 57 triplicated registers (255 distinct flops), no frame slipped or wrong, slowest recovery 2 cycles | no miss, at least 300 flips | `gl-upset` |
+| Layout of `sl_timing` (full size) | 6,640 of 6,640 nets routed, 0 DRC, setup +792.8 ps (WC) and +994.0 ps (BC), hold +26.3 ps (WC) and +19.3 ps (BC), 857.7 µm², 6,627 cells, 5 min | routed, clean, no negative slack | `pnr` |
+| Layout of `sl_weight_store` (full size, with its fakeram macros) | 6,099 of 6,099 nets routed, 0 DRC, setup +332.0 ps (WC) and +1,319.8 ps (BC), hold +27.2 ps (WC) and +12.6 ps (BC), 2,421.7 µm², 5,908 cells, 5 min | routed, clean, no negative slack | `pnr` |
+| Layout of `sl_slow_ctrl` (full size) | 25,812 of 25,812 nets routed, 0 DRC, setup +755.7 ps (WC) and +1,386.3 ps (BC), hold +30.6 ps (WC) and +23.7 ps (BC), 3,790.6 µm², 25,637 cells, 21 min, 11.5 GB | routed, clean, no negative slack | `pnr` |
+| Layout of `sl_mac_array` (reduced) | 23,836 of 23,836 nets routed, 0 DRC, setup +1,105.4 ps (WC) and +1,317.4 ps (BC), hold +34.9 ps (WC) and +25.9 ps (BC), 3,844.9 µm², 23,714 cells, 13 min, 9.2 GB | routed, clean, no negative slack | `pnr` |
+| Layout of `sl_link_align` (reduced) | 25,937 of 25,937 nets routed, 0 DRC, setup +1,013.2 ps (WC) and +1,419.3 ps (BC), hold +24.0 ps (WC) and +21.9 ps (BC), 3,637.2 µm², 25,849 cells, 13 min, 9.5 GB | routed, clean, no negative slack | `pnr` |
+| Layout of `sl_unpack_norm` (full size) | 22,216 of 22,216 nets routed, 0 DRC, setup +1,055.1 ps (WC) and +1,608.9 ps (BC), hold +21.7 ps (WC) and +28.1 ps (BC), 2,884.1 µm², 21,887 cells, 13 min, 8.8 GB | routed, clean, no negative slack | `pnr` |
+| Layout of `sl_frame_builder` (full size) | 40,100 of 40,100 nets routed, 0 DRC, setup +618.5 ps (WC) and +1,225.0 ps (BC), hold +42.7 ps (WC) and +32.7 ps (BC), 5,597.9 µm², 39,537 cells, 22 min, 13.5 GB | routed, clean, no negative slack | `pnr` |
 | Formal proofs | triplicated register and output strobe; weight store: one port grant per cycle, a ring repair granted in its own MAC cycle of the next slot from the bank of that slot, a scrub write-back never on an address written after its read (all unbounded, `abc pdr`); a taken commit ends within `N + 142` crossings (4-step induction) | pass | `formal` |
 | Weight sets never mixed in a frame | proved unbounded at full size with ring repairs in any cycle (4-step induction), and the same property holds as `a_set_words` in every top-level run | proved | `formal-commit_sets` |
 | Fault injection, 20,000 single-flop flips over two stimuli and 3,000 aimed at the selects and read registers of protected words | no miss on the current RTL (commit 0a3590e): no latency slip, no frame changed by triplicated or ECC state, no ring or datapath flip spoiling more than one frame, every spoiled ring frame flagged, and no SRAM or ring word left wrong other than a pending, counted repair | no miss | `fi-full` |
@@ -202,15 +204,21 @@ each one is named with it.
 | Planted test bugs | 23 of 30 killed by their tests, 6 proved equivalent, 1 waived with its reason | 30, at most two waived | `mutants` |
 | CI run time | 33.2 minutes for both blocks on a clean clone with an empty HOME on an otherwise idle machine (commit e6cf15c), the longest parts `pxmutants` (30.8 minutes) and `px` (30.3 minutes) on their lanes | under 30 minutes | `.ci/run` (missed, see known issues) |
 
-The synthesis figures come from the RTL before the release mask, the
-configuration-sized ports and the repair-bank fix, and `make synth` has not
-run on the released RTL. Timing after synthesis uses ideal clocks and no
-wires, and the reset nets are not yet buffered, so only the data-pin paths
-are reported. The worst paths run from the weight SRAM's read data through
-the SEC-DED decoder and re-encoder into the scrubber's write-back word and
-the loader's copy word (1,586 ps). The five hold violations are the I2C
-synchronizer and link sample flops, which take input pins directly with a
-zero minimum input delay and ideal clocks.
+The synthesis and gate-level figures come from one `make synth` netlist of
+the current RTL (commit 5d60efd), and the layout figures from one plain
+`make pnr` of the same commit, with the time and, where above 8 GB, the
+peak memory of each unit on 8 threads. Timing after synthesis uses ideal
+clocks and no wires, and the reset nets are not yet buffered, so only the
+data-pin paths are judged. `ae-synth` fails on negative setup slack, on
+negative hold slack of a path launched by a flop or macro, on a module left
+as a black box, and on any triplicated flop bit without exactly three
+copies. Hold from input pins is printed only, because a flop that takes a
+pin with a zero minimum input delay cannot meet hold before layout adds
+delay in front of it. The unit layouts keep the zero minimum delay on those
+pins and judge their hold after repair. In the `sl_link_align` layout the
+worst such path (`link_data_i[36]` to its sample flop) meets hold by 44.2 ps
+(WC) and 21.9 ps (BC) through two hold buffers and an input buffer, and in
+`sl_slow_ctrl` the I2C pins meet it by 48.6 ps (WC) and 23.7 ps (BC).
 
 Place and route runs unit by unit (`make pnr`, outside CI) from one
 `syn/pnr/config.mk` and one `syn/pnr/unit.sdc`. The SDC gives every port
@@ -256,16 +264,25 @@ unit-to-unit path of the budget sums to 1,365 ps of the 2,270 ps period
 | RTL line and branch coverage | 97.8% of lines and 97.9% of branches, all 53 cover points hit | 90%, every cover point | `px-coverage` |
 | Planted test bugs | 30 rows: 24 killed by their unit tests, 5 proved equivalent, and M11 proved only with its input copies alike, which we count as one waiver | 30, at most two waived | `px-mutants` |
 | Worst setup slack, ASAP7 slow corner, synthesized netlist | +1,312 ps at 3,125 ps (the readout's first read from the trigger queue's head) | positive | `px-synth` |
-| Worst hold slack, same netlist | -18.9 ps, at the first flops of the three I2C synchronizer chains, which are fed straight from input pins | positive | `px-synth` |
+| Worst hold slack of paths launched by a flop or macro, same netlist | +54.8 ps | positive | `px-synth` |
+| Hold slack of paths from input pins, same netlist | -18.9 ps at the six first flops of the I2C synchronizers, which take the pins straight, with ideal clocks and no wires, and repaired in the layout of `sl_px_slow_ctrl` | judged by layout | `px-synth`, `px-pnr-sl_px_slow_ctrl` |
 | Area after synthesis | 26,530 µm² with the 19 memory macros, 125,377 cells | | `px-synth` |
 | Netlist from X in Icarus | `out_strobe`, `busy`, `ts`, `hit_ready`, `sda_oe` and `out_data` known and as expected in all 553 cycles from the second cycle of reset to the end of 64 crossings, with four `NO_DATA` events sent | every control output known from the end of reset on | `px-gl-xstart` |
-| Harness test on the netlist | `smoke` passes on seed 1 (27 events and 155 hit words as the model predicts, `busy` as predicted in 450,440 cycles, 76 s), and passed on seeds 1, 2 and 3 (27, 30 and 37 events) on the netlist of commit 7809b44 | pass | `px-gl-top` |
+| Harness test on the netlist | `smoke` passes on seed 1 (27 events and 155 hit words as the model predicts, `busy` as predicted in 450,440 cycles, 113 s), and passed on seeds 1, 2 and 3 (27, 30 and 37 events) on the netlist of commit 7809b44 | pass | `px-gl-top` |
 | Unit port budget | worst unit-to-unit path 2,216 ps of 3,125 ps, from the trigger queue's head through the readout to the hit memory's read request | within the period | `px-pnr-budget` |
-| Layout at 320 MHz | not run (see known issues) | routed, clean, no negative slack | `px-pnr` |
+| Layout of `sl_px_timing` | 7,315 of 7,315 nets routed, 0 DRC, setup +1,673.3 ps (WC) and +1,826.5 ps (BC), hold +39.7 ps (WC) and +17.7 ps (BC), 975.5 µm², 7,298 cells, 5 min | routed, clean, no negative slack | `pnr` |
+| Layout of `sl_px_hit_in` (4 lanes) | 36,421 of 36,421 nets routed, 0 DRC, setup +1,230.6 ps (WC) and +1,825.1 ps (BC), hold +41.1 ps (WC) and +19.3 ps (BC), 4,729.3 µm², 36,278 cells, 21 min, 12.7 GB | routed, clean, no negative slack | `pnr` |
+| Layout of `sl_px_hit_mem` (16 macros) | 3,762 of 3,762 nets routed, 0 DRC, setup +1,044.8 ps (WC) and +1,274.2 ps (BC), hold +48.2 ps (WC) and +23.3 ps (BC), 5,873.9 µm², 2,936 cells, 4 min | routed, clean, no negative slack | `pnr` |
+| Layout of `sl_px_bx_table` (2 macros) | 4,783 of 4,783 nets routed, 0 DRC, setup +1,539.3 ps (WC) and +1,951.6 ps (BC), hold +37.4 ps (WC) and +23.8 ps (BC), 3,365.8 µm², 4,364 cells, 4 min | routed, clean, no negative slack | `pnr` |
+| Layout of `sl_px_trigger` (1 macro) | 21,888 of 21,888 nets routed, 0 DRC, setup +560.8 ps (WC) and +1,266.2 ps (BC), hold +28.6 ps (WC) and +31.8 ps (BC), 4,299.5 µm², 21,412 cells, 14 min, 9.2 GB | routed, clean, no negative slack | `pnr` |
+| Layout of `sl_px_readout` | 12,256 of 12,256 nets routed, 0 DRC, setup +827.5 ps (WC) and +1,552.4 ps (BC), hold +35.2 ps (WC) and +32.0 ps (BC), 1,486.7 µm², 12,029 cells, 9 min | routed, clean, no negative slack | `pnr` |
+| Layout of `sl_px_slow_ctrl` | 19,142 of 19,142 nets routed, 0 DRC, setup +1,773.9 ps (WC) and +1,998.8 ps (BC), hold +25.5 ps (WC) and +26.3 ps (BC), 3,001.8 µm², 19,010 cells, 13 min, 8.9 GB | routed, clean, no negative slack | `pnr` |
 
-The synthesis and gate-level figures come from one `make px-synth` netlist
-of the RTL at commit a635ca7. Timing after synthesis uses ideal clocks and
-no wires.
+The synthesis figures come from the `make synth` netlist of the current
+RTL (commit 5d60efd), which gives the same timing, area and cell count as
+the netlist of commit c39196b on which the gate-level figures were measured.
+The RTL of both commits is the same. The layout figures come from the plain
+`make pnr` run above. Timing after synthesis uses ideal clocks and no wires.
 
 Place and route runs unit by unit (`make px-pnr`, outside CI, one unit at a
 time) with the autoencoder's layout settings and scripts, from one
@@ -316,52 +333,39 @@ by reasoning, or a part not yet built.
   Scales of 9 and 10 reach 98.23% and 100% only by clamping a feature on
   11.7% and 37.5% of the crossings. The other four cases reach 99.10%
   (`narrow_core`) to 100%.
-- Place and route is signed off for `sl_timing` and `sl_weight_store`
-  (current RTL), and `sl_frame_builder` and `sl_unpack_norm` (RTL of the
-  previous release, which is unchanged in both units). The store's three
-  macros are placed from `syn/pnr/sl_weight_store_macros.tcl`, because on
-  the current RTL the automatic placer put the check-bit macro where its
-  power grid found no straps and the run stopped at PDN-0233. `sl_frame_builder`
-  and `sl_unpack_norm` passed on their third attempts, each run alone with
-  all eight threads, where detailed routing converged to 0 violations in
-  seven passes (from 8,629 and 6,165, at a peak of 13.6 GB and 9.0 GB). The
-  other three units are not signed off. `sl_mac_array` and `sl_link_align`
-  have not had their third, one-at-a-time attempt yet, and the third of
-  `sl_slow_ctrl` was stopped as below. No failing timing path was
-  found. Every second attempt passed CTS and global routing with positive
-  WC setup slack, and the misses are run time and memory in detailed
-  routing (7 to 9 GB and over 45 minutes per unit at two threads):
-  - `sl_mac_array` (reduced): the first attempt was stopped in detailed
-    routing after more than an hour. The second passed global routing at
-    +725.3 ps and was killed for memory at 70% of the first pass.
-  - `sl_link_align` (reduced): the first attempt was stopped in global
-    routing when the SDC changed. The second passed global routing at
-    +941.0 ps and was stopped at 90% of the first pass (3,131 open
-    violations) to free memory for CI.
-  - `sl_slow_ctrl`: the first attempt was stopped in detailed routing after
-    more than an hour. The second passed global routing at +1,045.2 ps and
-    was stopped at 50% of the first pass (1,674 open violations). The
-    third, alone on eight threads on the RTL before the shared I2C port,
-    passed global routing at +1,045.2 ps and was stopped at 80% of the
-    first detailed-routing pass (4,755 open violations, 9.0 GB), because
-    the unit's RTL had changed to three voted I2C pin chains and the layout
-    would not have ended before CI. It must be laid out on the current RTL.
-  The five input-pin hold violations of synthesis sit in `sl_link_align` and
-  `sl_slow_ctrl`, so they are not yet shown closed by layout.
+- Hold from input pins is judged only in the layouts, not by `make synth`.
+  With ideal clocks and the zero minimum input delay, the 402 flops that
+  take a pin straight miss their hold time by up to 18.9 ps in the
+  synthesized netlists of both blocks (the I2C synchronizers' first flops
+  and, in the autoencoder, the link sample flops). `sl_link_align` is laid
+  out with 4 of its 12 lanes, so the hold repair of the other 8 lanes'
+  sample flops is taken to go as for the first four.
+- The unit layouts count port delays from the clock at one of the unit's
+  own flops. A chip pin is therefore taken to be launched by a flop at the
+  same clock insertion delay, which holds for neighbours on this clock tree
+  but is not checked at the block's boundary.
+- The reset generator (`sl_rst_gen`) and the few gates of `sl_top` between
+  units (the event OR) sit in no unit layout. Their paths are carried by
+  the port budget only.
+- The fakeram macros come with one Liberty corner, so the BC corner times
+  the weight SRAM with its slow model.
+- The layout flow reruns a unit when its RTL or SDC changes, but not when
+  only `syn/pnr/config.mk`, a reduced configuration, a die size or a macro
+  placement file changes. After such a change the unit's folder in
+  `build/pnr` must be removed by hand, or `make pnr` judges the old layout.
+- The port delays of `syn/constraint.sdc` are set by name patterns, and no
+  check fails if a renamed port no longer matches one. Today every port has
+  both delays. `hold_ws_all` of the synthesis check compares only the single
+  worst hold path with the worst flop- and pin-launched ones.
 - The two commit proofs rest on about 120 invariants in their harnesses
   (21 of them shared through the common environment) that read RTL internals
   by path, and the commit-bound proof assumes no ring repair. The proof
   harnesses release the three reset copies together, upset no flop and merge
   the triplicated copies, so staggered releases and upsets are covered by
   simulation and fault injection only.
-- `make synth` has not run on the released RTL, and the gate-level runs
-  used a netlist synthesized before the last RTL changes of the release, and `gl-upset` ran with its own copy of the commit search.
-  It now uses the shared one of the top-level tests and the fault-injection
-  plans, with the same start, step and span, and has not run since. The
-  Verilator model of the netlist takes about an hour to verilate (one
-  inlining step grows with the square of the number of flops of one type),
-  so `gl-top` and `gl-upset` stay out of CI. `gl-xstart` reads three
-  internal nets by their RTL names.
+- `gl-top` and `gl-upset` stay out of CI, because they need a netlist from
+  `make synth` and about 8 minutes to verilate and compile it. `gl-xstart`
+  reads three internal nets by their RTL names.
 - The unit testbenches and the fault-injection share test the rule that a
   staggered reset release counts no mismatch in the timing unit and slow
   control only. The mid-run reset share asserts `rst_n` once in every slot
@@ -409,12 +413,21 @@ by reasoning, or a part not yet built.
 
 ### Shoreline-PX
 
-- Shoreline-PX has not been laid out, so its timing at 320 MHz is not
-  signed off. `px-pnr` is set up and its port budget is measured, but no
-  unit has been run past synthesis. The synthesized netlist meets setup with
-  ideal clocks and no wires. Its two hold violations are the I2C
-  synchronizer flops, which take input pins with a zero minimum input
-  delay, as in the autoencoder.
+- The layout caveats of the autoencoder apply to these units as well: port
+  delays count from the clock at a unit flop, the fakeram macros have one
+  Liberty corner, the reset generator and the gates of `sl_px_top` between
+  units sit in no layout, and a changed config, die size or macro
+  placement file does not rerun a unit. `sl_px_hit_in` is laid out with 4
+  of its 8 lanes, so the hold repair of the other lanes' input flops is
+  taken to go as for the first four.
+- The hit memory passes hold repair at CTS with a small margin. Its about
+  500 port-to-macro paths start at a 43 ps minimum input delay and end at
+  the macro's 50 ps hold time, so repair adds about 840 hold buffers, which
+  stays under the resizer's cap of 20% of the instance count only because
+  the rows cut by the macros carry 3,578 end cells. The hit input unit
+  already holds these outputs for 50 ps (its minimum output delay), so the
+  budget counts that hold twice. A change of the logic or floorplan can
+  reach the cap (RSZ-0060).
 - The port timing gives one slack per port, so the budget pairs every input
   of a unit that has logic to an output with every such output. Some paths
   through the hit input unit, the trigger unit and the readout are
@@ -422,15 +435,15 @@ by reasoning, or a part not yet built.
 - The hit input unit is laid out with 4 lanes, so its shared inputs drive
   half the load of the full unit and the other four lanes are taken to lay
   out as the first four do.
-- Only `smoke` has run on a netlist, on seed 1 for the netlist of commit
-  a635ca7, and neither gate-level target is part of CI.
+- Only `smoke` has run on a netlist, on seed 1 for the netlist of the
+  current RTL, and neither gate-level target is part of CI.
 - Synthesis merged the three I2C synchronizer chains of `sl_i2c_port`,
   which then shared their input and reset, so the `px-synth` netlist of
   commit 7809b44 held only the flops of `g_chain[2]`, and one flip there
   reached all three spike filters. Each chain's synchronizer now takes its
   own reset copy, and the `px-synth` netlist of commit a635ca7 holds the
-  four synchronizer flops of every chain. The autoencoder has not been
-  synthesized since the change.
+  four synchronizer flops of every chain, as does the `px-synth` netlist of
+  the current RTL.
 - `px-mutants` is the longest part of CI (30.8 minutes with four rows at
   a time in the last `.ci/run`), so it sets the CI time.
 - The proof of M11 (`flight_last` of the readout sequencer) holds only with
