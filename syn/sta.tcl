@@ -9,22 +9,9 @@ read_verilog $::env(NETLIST)
 link_design sl_top
 read_sdc $::env(SL_ROOT)/syn/constraint.sdc
 
-# Before placement the reset nets are not buffered, so only the core_clock
-# group (data pins) is meaningful here.
-report_checks -path_delay max -path_group core_clock -group_path_count 20 -format end
-report_checks -path_delay max -path_group core_clock -fields {slew cap} -digits 1
-
-# The input pins reach their first flops with a zero minimum delay and ideal
-# clocks here, so their hold is repaired and judged in the unit layouts,
-# which keep the same zero minimum delay on those pins.
-puts "HOLD FROM FLOPS AND MACROS"
-report_checks -path_delay min -path_group core_clock -from [all_registers -clock_pins] \
-  -group_path_count 5 -format end
-puts "HOLD FROM INPUT PINS"
-report_checks -path_delay min -path_group core_clock -from [all_inputs] -group_path_count 5 -format end
-
-# JUDGEMENT
+# REPORT AND JUDGEMENT
 source $::env(SL_ROOT)/syn/sta_checks.tcl
+sl_report_timing
 sl_check_timing
 sl_check_majority rst_vote_n {u_rst_gen.g_sync[0].u_sync/rst_no u_rst_gen.g_sync[1].u_sync/rst_no u_rst_gen.g_sync[2].u_sync/rst_no}
 sl_finish

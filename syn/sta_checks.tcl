@@ -58,6 +58,21 @@ proc sl_slack_check {name judge args} {
   return $slack
 }
 
+# Before placement the reset nets are not buffered, so only the core_clock
+# group (data pins) is meaningful. The input pins reach their first flops
+# with a zero minimum delay and ideal clocks, so their hold is repaired and
+# judged in the unit layouts, which keep the same zero minimum delay.
+proc sl_report_timing {} {
+  set group $sl_checks::group
+  report_checks -path_delay max -path_group $group -group_path_count 20 -format end
+  report_checks -path_delay max -path_group $group -fields {slew cap} -digits 1
+  puts "HOLD FROM FLOPS AND MACROS"
+  report_checks -path_delay min -path_group $group -from [all_registers -clock_pins] \
+    -group_path_count 5 -format end
+  puts "HOLD FROM INPUT PINS"
+  report_checks -path_delay min -path_group $group -from [all_inputs] -group_path_count 5 -format end
+}
+
 # Hold from input ports is printed only. Those flops take a pin with a zero
 # minimum input delay and ideal clocks here, and place and route repairs and
 # judges their hold in the unit that holds them.
