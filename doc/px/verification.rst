@@ -1300,8 +1300,8 @@ run.
 
 CI runs the target as the part ``pxmutants`` in a lane of its own with four
 rows at a time, so that it can use all eight cores once the other lanes end.
-In the last full ``.ci/run`` (33.2 minutes on a clean clone on an idle
-machine) the part took 30.8 minutes and was the longest.
+In the last full ``.ci/run`` (15.4 minutes on a clean clone) the part took
+14.7 minutes, as long as the PX lane.
 
 Gate-level simulation
 ---------------------

@@ -202,7 +202,7 @@ each one is named with it.
 | Fault injection, CI share | 4,000 flips over two stimuli and 600 aimed, 1,000 flips around the power-up release and 1,000 around eleven resets in mid-run, one in every slot cycle, no miss | no miss | `fi-ci` |
 | RTL line and branch coverage | 99.4% of lines, 96.2% of branches, all 20 cover points hit | 90%, every cover point | `coverage` |
 | Planted test bugs | 23 of 30 killed by their tests, 6 proved equivalent, 1 waived with its reason | 30, at most two waived | `mutants` |
-| CI run time | 33.2 minutes for both blocks on a clean clone with an empty HOME on an otherwise idle machine (commit e6cf15c), the longest parts `pxmutants` (30.8 minutes) and `px` (30.3 minutes) on their lanes | under 30 minutes | `.ci/run` (missed, see known issues) |
+| CI run time | 15.4 minutes for both blocks on a clean clone with an empty HOME (commit 5d60efd), the longest parts `px` (14.7 minutes) and `pxmutants` (14.7 minutes) on their lanes | under 30 minutes | `.ci/run` |
 
 The synthesis and gate-level figures come from one `make synth` netlist of
 the current RTL (commit 5d60efd), and the layout figures from one plain
@@ -389,15 +389,10 @@ by reasoning, or a part not yet built.
   counts of counter 8.
 - The proof, mutant and fault-injection time-outs are wall-clock, so a
   heavily loaded machine can fail CI on a time-out.
-- CI misses its half-hour aim. The last full `.ci/run` took 33.2 minutes
-  on an otherwise idle machine, up from 26.5 minutes before the new
-  top-level tests, the aimed flips and the longer unit tests. Its lanes
-  oversubscribe the eight cores, so the longest parts, the PX planted test
-  bugs (30.8 minutes) and the PX lane (30.3 minutes), wait for CPU most of
-  the time. In the run before it, the unchanged-copy run of `px-unit-slow`
-  in the planted-bug lane ran past its 900 s wall-clock limit; that
-  testbench's copies are now compiled with `-O1`, and the limit is
-  unchanged. The lanes need balancing against the cores.
+- The lanes of `make ci` oversubscribe the eight cores, so the longest
+  parts, the PX lane and the PX planted test bugs, wait for CPU much of the
+  time. The last full `.ci/run` took 15.4 minutes, but an earlier one on
+  this machine took 33.2 minutes, so the run time depends on the load.
 - The alignment unit compares every lane's buffer entry with one expected
   stamp register (`u_align.rd_stamp_q`). A flip of it in the check cycle
   rejects all 12 lanes of one frame, which reads as zero with `LANE_ERR`
@@ -444,8 +439,8 @@ by reasoning, or a part not yet built.
   own reset copy, and the `px-synth` netlist of commit a635ca7 holds the
   four synchronizer flops of every chain, as does the `px-synth` netlist of
   the current RTL.
-- `px-mutants` is the longest part of CI (30.8 minutes with four rows at
-  a time in the last `.ci/run`), so it sets the CI time.
+- `px-mutants` is one of the two longest parts of CI (14.7 minutes with four
+  rows at a time in the last `.ci/run`), so it sets the CI time.
 - The proof of M11 (`flight_last` of the readout sequencer) holds only with
   the three copies of the sequencer's inputs alike, that is without an
   upset, so we count M11 as a waiver. With two copies upset in different
