@@ -59,9 +59,7 @@ proc sl_slack_check {name judge args} {
 }
 
 # Before placement the reset nets are not buffered, so only the core_clock
-# group (data pins) is meaningful. The input pins reach their first flops
-# with a zero minimum delay and ideal clocks, so their hold is repaired and
-# judged in the unit layouts, which keep the same zero minimum delay.
+# group (data pins) is meaningful.
 proc sl_report_timing {} {
   set group $sl_checks::group
   report_checks -path_delay max -path_group $group -group_path_count 20 -format end

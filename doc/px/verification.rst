@@ -1328,9 +1328,9 @@ state (``smoke`` on seed 1 unless ``PX_GL_TEST`` and ``PX_GL_SEED`` say
 otherwise). The run is scored exactly as an RTL run.
 
 Both ran on the netlist of commit c39196b, whose RTL is the current one
-(125,377 cells, +1,312 ps of setup slack with ideal clocks), and ``px-gl-top`` also
-on seeds 2 and 3 on the netlist of commit 7809b44, before each I2C
-synchronizer chain took its own reset copy.
+(125,377 cells, +1,312 ps of setup slack with ideal clocks), and
+``px-gl-top`` also on seeds 2 and 3 on the netlist of commit 7809b44,
+before each I2C synchronizer chain took its own reset copy.
 
 .. list-table::
    :header-rows: 1
